@@ -1,0 +1,539 @@
+// Sunangelo-INAV shared definitions
+
+package sng_pkg;
+
+  // Block sizes
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned VENUES = 2;
+  localparam int unsigned SLICES = 4;
+  localparam int unsigned SLICE_W = 2;
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_W = 3;
+  localparam int unsigned XBAR_PORTS = 8;
+  localparam int unsigned XBAR_PORT_W = 3;
+  localparam int unsigned BASKETS = 1024;
+  localparam int unsigned BASKET_W = 10;
+  localparam int unsigned BANK_ROWS = 128;
+  localparam int unsigned ROW_W = 7;
+  localparam int unsigned LEGS_PER_SLICE = 2560;
+  localparam int unsigned LEG_W = 12;
+  localparam int unsigned GLEG_W = SLICE_W + LEG_W;
+  localparam int unsigned CHANNELS = 64;
+  localparam int unsigned CHAN_W = 6;
+  localparam int unsigned GCHANNELS = VENUES * CHANNELS;
+  localparam int unsigned GCHAN_W = 7;
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned EPOCHS = 4;
+  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned FRAME_W = 8;
+  localparam int unsigned TAG_FRAME_W = 6;
+  localparam int unsigned TAG_W = LANE_W + TAG_FRAME_W;
+  localparam int unsigned GAP_EPOCH_W = 16;
+  localparam int unsigned LANE_FIFO_DEPTH = 64;
+  localparam int unsigned SPEC_ENTRIES = 16;
+  localparam int unsigned TRIG_FIFO_DEPTH = 128;
+  localparam int unsigned CUCKOO_BUCKETS = 1024;
+  localparam int unsigned BUCKET_W = 10;
+  localparam int unsigned LIST_ROWS = 5120;
+  localparam int unsigned LIST_ROW_W = 13;
+  localparam int unsigned LIST_LEN_W = 11;
+  localparam int unsigned INDIRECT_ENTRIES = 256;
+  localparam int unsigned SLICE_HASH_W = 8;
+
+  // Data widths
+  localparam int unsigned AXIS_W = 128;
+  localparam int unsigned AXIS_KEEP_W = AXIS_W / 8;
+  localparam int unsigned SEQ_W = 32;
+  localparam int unsigned ID_W = 64;
+  localparam int unsigned CHANNEL_W = 16;
+  localparam int unsigned PRICE_W = 32;
+  localparam int unsigned DELTA_W = PRICE_W + 1;
+  localparam int unsigned WEIGHT_W = 32;
+  localparam int unsigned PROD_W = WEIGHT_W + DELTA_W;
+  localparam int unsigned SCALED_W = 64;
+  localparam int unsigned ACC_W = 80;
+  localparam int unsigned CASH_W = 64;
+  localparam int unsigned COV_W = 48;
+  localparam int unsigned COV_DELTA_W = WEIGHT_W + 1;
+  localparam int unsigned CRIT_W = 16;
+  localparam int unsigned SLOT_CNT_W = 6;
+  localparam int unsigned THRESH_W = 64;
+  localparam int unsigned TIME_W = 16;
+
+  // Record format: 32 bytes, big-endian on the wire
+  localparam int unsigned REC_BYTES = 32;
+  localparam int unsigned REC_W = REC_BYTES * 8;
+  localparam int unsigned REC_OFF_TYPE = 0;
+  localparam int unsigned REC_OFF_FLAGS = 1;
+  localparam int unsigned REC_OFF_CHANNEL = 2;
+  localparam int unsigned REC_OFF_SEQ = 4;
+  localparam int unsigned REC_OFF_ID = 8;
+  localparam int unsigned REC_OFF_PX0 = 16;
+  localparam int unsigned REC_OFF_PX1 = 20;
+  localparam int unsigned REC_OFF_SRC_TIME = 24;
+  localparam int unsigned REC_LAST_PRICE_BYTE = 23;
+
+  typedef enum logic [7:0] {
+    REC_QUOTE     = 8'd1,
+    REC_TRADE     = 8'd2,
+    REC_HALT      = 8'd3,
+    REC_RESUME    = 8'd4,
+    REC_SNAPSHOT  = 8'd5,
+    REC_HEARTBEAT = 8'd6
+  } rec_type_e;
+
+  // Snapshot flag: the leg is halted at the venue
+  localparam int unsigned REC_FLAG_HALTED = 0;
+
+  // Record fields as carried on chip (source time is not kept)
+  typedef struct packed {
+    logic [7:0]           rtype;
+    logic [7:0]           flags;
+    logic [CHANNEL_W-1:0] channel;
+    logic [SEQ_W-1:0]     seq;
+    logic [ID_W-1:0]      id;
+    logic [PRICE_W-1:0]   px0;
+    logic [PRICE_W-1:0]   px1;
+  } rec_body_t;
+
+  // Lane FIFO entry, parser to tracker
+  typedef struct packed {
+    rec_body_t               body;
+    logic [LANE_W-1:0]       lane;
+    logic [FRAME_W-1:0]      frame;
+    logic                    frame_first;
+    logic [SLICE_HASH_W-1:0] slice_hash;
+    logic [BUCKET_W-1:0]     bucket0;
+    logic [BUCKET_W-1:0]     bucket1;
+  } lane_rec_t;
+
+  // Verdict side path
+  typedef enum logic [3:0] {
+    VR_COMMIT   = 4'd0,
+    VR_FCS      = 4'd1,
+    VR_LENGTH   = 4'd2,
+    VR_TRUNC    = 4'd3,
+    VR_MAXLEN   = 4'd4,
+    VR_UDP_CSUM = 4'd5,
+    VR_TIMEOUT  = 4'd6,
+    VR_OVERFLOW = 4'd7
+  } verdict_reason_e;
+
+  typedef struct packed {
+    logic [LANE_W-1:0]  lane;
+    logic [FRAME_W-1:0] frame;
+    logic               kill;
+    verdict_reason_e    reason;
+  } verdict_t;
+
+  // Speculation slots
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_SPEC   = 2'd1,
+    SLOT_COMMIT = 2'd2,
+    SLOT_KILL   = 2'd3
+  } slot_state_e;
+
+  // Ordering attributes that travel with a record, a walk and an update
+  typedef struct packed {
+    logic                spec;
+    logic [SLOT_W-1:0]   slot;
+    logic [EPOCH_W-1:0]  epoch;
+    logic [TAG_W-1:0]    tag;
+  } order_t;
+
+  // Tracker to slice
+  typedef struct packed {
+    rec_body_t                body;
+    logic [VENUES-1:0]        venue_onehot;
+    logic [BUCKET_W-1:0]      bucket0;
+    logic [BUCKET_W-1:0]      bucket1;
+    logic [GAP_EPOCH_W-1:0]   gap_epoch;
+    order_t                   order;
+  } slice_rec_t;
+
+  // Symbol lookup to leg state
+  typedef struct packed {
+    rec_body_t              body;
+    logic [VENUES-1:0]      venue_onehot;
+    logic [GAP_EPOCH_W-1:0] gap_epoch;
+    order_t                 order;
+    logic [LEG_W-1:0]       leg;
+  } leg_rec_t;
+
+  // Walks
+  typedef enum logic [1:0] {
+    WALK_TICK   = 2'd0,
+    WALK_UNDO   = 2'd1,
+    WALK_STATUS = 2'd2
+  } walk_kind_e;
+
+  typedef enum logic [1:0] {
+    FRESH_SAME = 2'd0,
+    FRESH_GAIN = 2'd1,
+    FRESH_LOSS = 2'd2
+  } fresh_change_e;
+
+  typedef struct packed {
+    logic [LIST_ROW_W-1:0] row;
+    logic [LIST_LEN_W-1:0] count;
+  } list_ptr_t;
+
+  typedef struct packed {
+    walk_kind_e                 kind;
+    logic [LEG_W-1:0]           leg;
+    list_ptr_t [1:0]            list;
+    logic signed [DELTA_W-1:0]  d_bid;
+    logic signed [DELTA_W-1:0]  d_ask;
+    logic signed [PRICE_W-1:0]  etf_bid;
+    logic signed [PRICE_W-1:0]  etf_ask;
+    fresh_change_e              fresh;
+    order_t                     order;
+  } walk_t;
+
+  // Membership list entry and row
+  typedef struct packed {
+    logic [BASKET_W-1:0]        basket;
+    logic signed [WEIGHT_W-1:0] weight;
+    logic                       critical;
+    logic                       etf;
+  } list_entry_t;
+
+  localparam int unsigned LIST_ENTRY_W = $bits(list_entry_t);
+
+  typedef list_entry_t [1:0] list_row_t;
+
+  // Fan-out engine to bank, through the crossbar
+  typedef enum logic [1:0] {
+    UPD_TICK   = 2'd0,
+    UPD_UNDO   = 2'd1,
+    UPD_STATUS = 2'd2,
+    UPD_FIX    = 2'd3
+  } upd_kind_e;
+
+  typedef struct packed {
+    upd_kind_e                      kind;
+    logic [BASKET_W-1:0]            basket;
+    logic                           etf;
+    logic signed [PROD_W-1:0]       prod_bid;
+    logic signed [PROD_W-1:0]       prod_ask;
+    logic signed [PRICE_W-1:0]      raw_bid;
+    logic signed [PRICE_W-1:0]      raw_ask;
+    logic signed [COV_DELTA_W-1:0]  cov;
+    logic signed [1:0]              crit;
+    order_t                         order;
+  } upd_t;
+
+  // Bank to resolver, one per applied update
+  typedef struct packed {
+    upd_kind_e                     kind;
+    logic [BASKET_W-1:0]           basket;
+    logic [ACC_W-1:0]              nav_bid_sum;
+    logic [ACC_W-1:0]              nav_bid_carry;
+    logic [ACC_W-1:0]              nav_ask_sum;
+    logic [ACC_W-1:0]              nav_ask_carry;
+    logic signed [SCALED_W-1:0]    etf_scaled_bid;
+    logic signed [SCALED_W-1:0]    etf_scaled_ask;
+    logic signed [PRICE_W-1:0]     etf_raw_bid;
+    logic signed [PRICE_W-1:0]     etf_raw_ask;
+    logic [COV_W-1:0]              coverage;
+    logic signed [CRIT_W-1:0]      bad_critical;
+    logic [SLOTS-1:0]              slot_mask;
+    logic [SLOTS-1:0]              slot_pending;
+    logic                          rebuilding;
+    order_t                        order;
+  } eval_t;
+
+  // Output messages
+  typedef enum logic [1:0] {
+    MSG_TRIGGER = 2'd0,
+    MSG_COMMIT  = 2'd1,
+    MSG_KILL    = 2'd2
+  } msg_kind_e;
+
+  typedef enum logic {
+    SIDE_BUY  = 1'b0,
+    SIDE_SELL = 1'b1
+  } side_e;
+
+  typedef struct packed {
+    msg_kind_e                 kind;
+    logic [TAG_W-1:0]          tag;
+    logic [BASKET_W-1:0]       basket;
+    side_e                     side;
+    logic [10:0]               reserved;
+    logic signed [PRICE_W-1:0] price;
+  } trig_msg_t;
+
+  localparam int unsigned TRIG_W = $bits(trig_msg_t);
+
+  typedef struct packed {
+    logic [5:0]          reserved_basket;
+    logic [BASKET_W-1:0] basket;
+    logic [15:0]         flags;
+    logic [COV_W-1:0]    coverage;
+    logic [15:0]         reserved;
+    logic [ACC_W-1:0]    nav_bid;
+    logic [ACC_W-1:0]    nav_ask;
+  } nav_msg_t;
+
+  localparam int unsigned NAV_W = $bits(nav_msg_t);
+
+  // NAV message flags
+  localparam int unsigned NAV_FLAG_CRIT_OK = 0;
+  localparam int unsigned NAV_FLAG_REBUILDING = 1;
+  localparam int unsigned NAV_FLAG_SPECULATIVE = 2;
+
+  // Host table access, register block to a unit
+  localparam int unsigned HOST_ADDR_W = 16;
+  localparam int unsigned HOST_DATA_W = 192;
+
+  typedef enum logic [1:0] {
+    HOST_READ   = 2'd0,
+    HOST_WRITE  = 2'd1,
+    HOST_INSERT = 2'd2,
+    HOST_DELETE = 2'd3
+  } host_op_e;
+
+  typedef struct packed {
+    host_op_e                 op;
+    logic [3:0]               table_sel;
+    logic [HOST_ADDR_W-1:0]   addr;
+    logic [HOST_DATA_W-1:0]   wdata;
+  } host_req_t;
+
+  typedef struct packed {
+    logic                   error;
+    logic [HOST_DATA_W-1:0] rdata;
+  } host_rsp_t;
+
+  // Host-loaded table words
+  typedef enum logic [3:0] {
+    TBL_SYMBOL       = 4'd0,
+    TBL_LEG_CONFIG   = 4'd1,
+    TBL_LEG_STATE    = 4'd2,
+    TBL_LIST0        = 4'd3,
+    TBL_LIST1        = 4'd4,
+    TBL_BASKET       = 4'd5,
+    TBL_BASKET_INIT  = 4'd6,
+    TBL_SCRUB_LIST0  = 4'd7,
+    TBL_SCRUB_LIST1  = 4'd8,
+    TBL_SCRUB_BASKET = 4'd9,
+    TBL_INDIRECT     = 4'd10,
+    TBL_CHANNEL      = 4'd11
+  } table_e;
+
+  typedef struct packed {
+    logic                 venue;
+    logic [CHAN_W-1:0]    channel;
+    logic [PRICE_W-1:0]   band;
+    logic [TIME_W-1:0]    stale_limit;
+    list_ptr_t [1:0]      list;
+  } leg_cfg_t;
+
+  typedef struct packed {
+    logic                       enable;
+    logic signed [THRESH_W-1:0] buy_threshold;
+    logic signed [THRESH_W-1:0] sell_threshold;
+    logic [COV_W-1:0]           coverage_threshold;
+  } basket_cfg_t;
+
+  localparam int unsigned SCRUB_ENTRIES = 32768;
+  localparam int unsigned SCRUB_ADDR_W = 15;
+  localparam int unsigned SCRUB_LEN_W = 14;
+
+  typedef struct packed {
+    logic [GLEG_W-1:0]          leg;
+    logic signed [WEIGHT_W-1:0] weight;
+    logic                       critical;
+    logic                       etf;
+  } scrub_entry_t;
+
+  typedef struct packed {
+    logic signed [CASH_W-1:0]  cash;
+    logic [SCRUB_ADDR_W-1:0]   first;
+    logic [SCRUB_LEN_W-1:0]    count;
+  } scrub_basket_t;
+
+  // Static configuration from the register block
+  typedef struct packed {
+    logic [LANES-1:0]       lane_enable;
+    logic [LANES-1:0]       vlan_required;
+    logic [LANES-1:0][11:0] vlan_id;
+    logic [LANES-1:0][15:0] udp_port;
+    logic [15:0]            max_frame_bytes;
+    logic [15:0]            frame_timeout;
+    logic [15:0]            gap_hold;
+    logic [ID_W-1:0]        hash_seed;
+    logic [15:0]            time_prescale;
+    logic                   trigger_enable;
+    logic                   swap_start;
+    logic                   scrub_enable;
+    logic [15:0]            scrub_interval;
+    logic                   publish_enable;
+    logic [15:0]            publish_interval;
+  } cfg_t;
+
+  // Row of an accumulator bank
+  typedef struct packed {
+    logic [ACC_W-1:0]                  nav_bid_sum;
+    logic [ACC_W-1:0]                  nav_bid_carry;
+    logic [ACC_W-1:0]                  nav_ask_sum;
+    logic [ACC_W-1:0]                  nav_ask_carry;
+    logic signed [SCALED_W-1:0]        etf_scaled_bid;
+    logic signed [SCALED_W-1:0]        etf_scaled_ask;
+    logic signed [PRICE_W-1:0]         etf_raw_bid;
+    logic signed [PRICE_W-1:0]         etf_raw_ask;
+    logic [COV_W-1:0]                  coverage;
+    logic signed [CRIT_W-1:0]          bad_critical;
+    logic [SLOTS-1:0][SLOT_CNT_W-1:0]  slot_count;
+  } acc_row_t;
+
+  // Background port of a bank
+  typedef enum logic [1:0] {
+    BG_READ         = 2'd0,
+    BG_READ_UNTOUCH = 2'd1,
+    BG_INIT         = 2'd2,
+    BG_SET_REBUILD  = 2'd3
+  } bg_op_e;
+
+  typedef struct packed {
+    bg_op_e                    op;
+    logic [ROW_W-1:0]          row;
+    logic signed [CASH_W-1:0]  cash;
+    logic signed [CRIT_W-1:0]  bad_critical;
+    logic                      rebuilding;
+  } bg_req_t;
+
+  typedef struct packed {
+    acc_row_t          row;
+    logic [SLOTS-1:0]  slot_mask;
+    logic              touched;
+    logic              rebuilding;
+  } bg_rsp_t;
+
+  // Scrubber and swap correction, applied in the update pipeline
+  typedef struct packed {
+    logic [BASKET_W-1:0]           basket;
+    logic [ACC_W-1:0]              d_nav_bid;
+    logic [ACC_W-1:0]              d_nav_ask;
+    logic [COV_W-1:0]              d_coverage;
+    logic [CRIT_W-1:0]             d_bad_critical;
+    logic                          etf_write;
+    logic signed [SCALED_W-1:0]    etf_scaled_bid;
+    logic signed [SCALED_W-1:0]    etf_scaled_ask;
+    logic signed [PRICE_W-1:0]     etf_raw_bid;
+    logic signed [PRICE_W-1:0]     etf_raw_ask;
+    logic                          rebuild_clear;
+  } fix_t;
+
+  // Committed leg read for the scrubber
+  typedef struct packed {
+    logic signed [PRICE_W-1:0] bid;
+    logic signed [PRICE_W-1:0] ask;
+    logic                      counted_fresh;
+    logic                      speculative;
+  } leg_view_t;
+
+  // Event pulses, one counter each in the register block
+  typedef enum int unsigned {
+    EV_PARSE_FRAME,
+    EV_PARSE_RECORD,
+    EV_PARSE_DROP_TYPE,
+    EV_PARSE_DROP_FILTER,
+    EV_PARSE_DROP_IP_HEADER,
+    EV_PARSE_DROP_RUNT,
+    EV_PARSE_DROP_EMPTY,
+    EV_PARSE_KILL_LENGTH,
+    EV_PARSE_KILL_TRUNC,
+    EV_PARSE_KILL_MAXLEN,
+    EV_PARSE_KILL_UDP_CSUM,
+    EV_PARSE_KILL_FCS,
+    EV_PARSE_KILL_TIMEOUT,
+    EV_PARSE_KILL_OVERFLOW,
+    EV_PARSE_COUNT
+  } parse_event_e;
+
+  typedef enum int unsigned {
+    EV_TRACK_APPLIED,
+    EV_TRACK_DUPLICATE,
+    EV_TRACK_KILLED,
+    EV_TRACK_BAD_CHANNEL,
+    EV_TRACK_BAD_TYPE,
+    EV_TRACK_HEARTBEAT,
+    EV_TRACK_GAP,
+    EV_TRACK_COUNT
+  } track_event_e;
+
+  typedef enum int unsigned {
+    EV_SLICE_LOOKUP_MISS,
+    EV_SLICE_INSERT_FAIL,
+    EV_SLICE_CHANNEL,
+    EV_SLICE_SUSPECT,
+    EV_SLICE_ZERO,
+    EV_SLICE_CROSSED,
+    EV_SLICE_BAND,
+    EV_SLICE_NO_REFERENCE,
+    EV_SLICE_KILLED,
+    EV_SLICE_STALE,
+    EV_SLICE_UNDO,
+    EV_SLICE_COUNT
+  } slice_event_e;
+
+  typedef enum int unsigned {
+    EV_OUT_TRIGGER,
+    EV_OUT_COMMIT,
+    EV_OUT_KILL,
+    EV_OUT_BLOCKED,
+    EV_OUT_COUNT
+  } out_event_e;
+
+  typedef enum int unsigned {
+    EV_SCRUB_PASS,
+    EV_SCRUB_CORRECT,
+    EV_SCRUB_RETRY,
+    EV_SCRUB_SWAP,
+    EV_SCRUB_COUNT
+  } scrub_event_e;
+
+  // Bits of the drain feedback that each unit sends to the frame controller
+  localparam int unsigned SWEEP_TOKEN_W = 2;
+
+  // Cuckoo and slice hashes: each output bit is the parity of the ID under one fixed mask
+  localparam logic [ID_W-1:0] HASH_MASK [28] = '{
+    64'h16fb68039b8b425a, 64'hf450609e890f6f48, 64'h4a3d391c1852180f, 64'h630c5b09ffdde052,
+    64'h4b38a5a68e7a84d2, 64'h9048a33f39f5dc3a, 64'h9b0046545a8c9e96, 64'h03fa615be475825f,
+    64'h29c96baf9a5fae06, 64'h0630377b8acfaeec, 64'h4ef87c1dba566121, 64'h3c2df864ff2e055e,
+    64'hf78b9d1d2dfe7221, 64'hbda356c3f932e395, 64'h8c15160f794d6908, 64'h41301459cac816ea,
+    64'h2b5bf36d3aa28a1e, 64'h12bd1df17c540fdf, 64'h1fc2f20f3f66b062, 64'hf790e520b92a8dae,
+    64'he483703f8c41f01f, 64'h3a3c12ea3bcb15dc, 64'hcbb359f7edafa618, 64'h06c0293921643149,
+    64'h40651d7c0aa8b9b9, 64'h11d827977f8e6667, 64'h0debcba7329a6925, 64'hee5112e0a98b4abe
+  };
+
+  function automatic logic [BUCKET_W-1:0] bucket_hash(input logic [ID_W-1:0] id, input int unsigned way);
+    logic [BUCKET_W-1:0] h;
+    for (int unsigned i = 0; i < BUCKET_W; i++) begin
+      h[i] = ^(id & HASH_MASK[way * BUCKET_W + i]);
+    end
+    return h;
+  endfunction
+
+  function automatic logic [SLICE_HASH_W-1:0] slice_hash(input logic [ID_W-1:0] id, input logic [ID_W-1:0] seed);
+    logic [SLICE_HASH_W-1:0] h;
+    for (int unsigned i = 0; i < SLICE_HASH_W; i++) begin
+      h[i] = ^((id ^ seed) & HASH_MASK[2 * BUCKET_W + i]);
+    end
+    return h;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] basket_bank(input logic [BASKET_W-1:0] basket);
+    return basket[BANK_W-1:0];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] basket_row(input logic [BASKET_W-1:0] basket);
+    return basket[BASKET_W-1:BANK_W];
+  endfunction
+
+endpackage
