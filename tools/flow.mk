@@ -1,0 +1,11 @@
+# Tool bindings for the project Makefile
+
+# Simulator running cocotb benches through its VPI
+SNG_SIM_RUN ?= poppy sim --timescale 1ns/1ps -vpi $(shell cocotb-config --lib-name-path vpi icarus)
+SNG_SIM_TOP_OPT ?= --top
+export SNG_SIM_RUN
+export SNG_SIM_TOP_OPT
+
+# Synthesis lint: refuse latches, combinational loops, undriven and multiply driven nets
+# $(1) top, $(2) file list, $(3) log
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches -f $(2) > $(3) 2>&1
