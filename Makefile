@@ -1,0 +1,45 @@
+# Sunangelo-INAV build and check targets
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+BUILDS := default lean
+SEED ?= 1
+BENCHES ?=
+
+include tools/flow.mk
+
+.PHONY: all lint test test-verilator elab model clean
+
+all: lint test elab
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator -Wall, $$b build"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/sng_$$b.f --top-module sng_top; \
+	  echo "lint: slang, $$b build"; \
+	  slang -q -f rtl/sng_$$b.f --top sng_top; \
+	done
+	@echo "lint: all builds clean"
+
+test:
+	python3 dv/run.py --seed $(SEED) $(BENCHES)
+
+test-verilator:
+	python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab: $$b build"; \
+	  if ! $(call elab_cmd,sng_top,rtl/sng_$$b.f,$(BUILD)/elab/$$b.log); then \
+	    cat $(BUILD)/elab/$$b.log; exit 1; fi; \
+	done
+	@echo "elab: all builds clean"
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

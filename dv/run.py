@@ -1,0 +1,201 @@
+#!/usr/bin/env python3
+"""Run cocotb benches on the project's simulator or on Verilator and check their results."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+import tomllib
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+
+
+def load_benches():
+    benches = {}
+    for path in sorted(DV.glob("*/bench.toml")):
+        with path.open("rb") as handle:
+            spec = tomllib.load(handle)
+        for name, bench in spec.items():
+            bench["dir"] = path.parent
+            benches[name] = bench
+    return benches
+
+
+def known_failures():
+    if not KNOWN_ISSUES.exists():
+        return set()
+    return set(re.findall(r"``([\w.-]+::[\w.-]+)``", KNOWN_ISSUES.read_text()))
+
+
+def expand_sources(bench):
+    sources = []
+    for item in bench.get("sources", []):
+        sources.append(str(ROOT / item))
+    return sources
+
+
+def cocotb_env(bench, build, seed):
+    env = dict(os.environ)
+    python_bin = subprocess.check_output(["cocotb-config", "--python-bin"], text=True).strip()
+    libpython = subprocess.check_output(["cocotb-config", "--libpython"], text=True).strip()
+    entry = subprocess.check_output(["cocotb-config", "--pygpi-entry-point"], text=True).strip()
+    paths = [str(bench["dir"]), str(DV / "lib"), str(DV)]
+    if env.get("PYTHONPATH"):
+        paths.append(env["PYTHONPATH"])
+    env.update(
+        {
+            "COCOTB_TEST_MODULES": bench["module"],
+            "COCOTB_TOPLEVEL": bench["top"],
+            "TOPLEVEL_LANG": "verilog",
+            "PYGPI_PYTHON_BIN": python_bin,
+            "GPI_USERS": f"{libpython};{entry}",
+            "COCOTB_RESULTS_FILE": str(build / "results.xml"),
+            "COCOTB_RANDOM_SEED": str(seed),
+            "PYTHONPATH": os.pathsep.join(paths),
+            "SNG_ROOT": str(ROOT),
+        }
+    )
+    if bench.get("testcase"):
+        env["COCOTB_TEST_FILTER"] = bench["testcase"]
+    return env
+
+
+def run_native(name, bench, build, seed):
+    command = os.environ.get("SNG_SIM_RUN")
+    if not command:
+        raise SystemExit("SNG_SIM_RUN is not set: run the benches through make")
+    args = shlex.split(command)
+    args += expand_sources(bench)
+    args += shlex.split(os.environ.get("SNG_SIM_TOP_OPT", "--top")) + [bench["top"]]
+    for key, value in bench.get("parameters", {}).items():
+        args.append(f"-G{key}={value}")
+    for define in bench.get("defines", []):
+        args.append(f"-D{define}")
+    env = cocotb_env(bench, build, seed)
+    log = build / "sim.log"
+    with log.open("w") as handle:
+        proc = subprocess.run(
+            args, cwd=build, env=env, stdout=handle, stderr=subprocess.STDOUT,
+            timeout=bench.get("timeout_s", 600),
+        )
+    return proc.returncode, log
+
+
+def run_verilator(name, bench, build, seed):
+    from cocotb_tools.runner import get_runner
+
+    runner = get_runner("verilator")
+    build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique",
+                  "--x-assign", "unique", "-O2"]
+    if os.environ.get("SNG_COVERAGE"):
+        build_args += ["--coverage-line", "--coverage-user"]
+    log = build / "sim.log"
+    env = cocotb_env(bench, build, seed)
+    with log.open("w") as handle:
+        saved = sys.stdout, sys.stderr
+        try:
+            runner.build(
+                sources=expand_sources(bench), hdl_toplevel=bench["top"],
+                parameters=bench.get("parameters", {}), defines={d: 1 for d in bench.get("defines", [])},
+                build_args=build_args, build_dir=str(build / "obj"), always=True, log_file=str(log),
+            )
+        except SystemExit as error:
+            return 1, log
+        finally:
+            sys.stdout, sys.stderr = saved
+    args = [str(build / "obj" / "Vtop"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    with log.open("a") as handle:
+        proc = subprocess.run(args, cwd=build, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                              timeout=bench.get("timeout_s", 600))
+    return proc.returncode, log
+
+
+def read_results(path):
+    if not path.exists():
+        return None
+    outcomes = []
+    for case in ET.parse(path).getroot().iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        outcomes.append((case.get("name"), "skip" if skipped else ("fail" if failed else "pass")))
+    return outcomes
+
+
+def run_bench(name, bench, sim, seed):
+    build = ROOT / "build" / sim / name
+    build.mkdir(parents=True, exist_ok=True)
+    results = build / "results.xml"
+    if results.exists():
+        results.unlink()
+    start = time.time()
+    try:
+        runner = run_native if sim == "native" else run_verilator
+        code, log = runner(name, bench, build, seed)
+    except subprocess.TimeoutExpired:
+        return name, None, f"wall-clock limit of {bench.get('timeout_s', 600)} s", time.time() - start
+    outcomes = read_results(results)
+    note = "" if code == 0 else f"simulator exit {code}, see {log.relative_to(ROOT)}"
+    return name, outcomes, note, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("benches", nargs="*")
+    parser.add_argument("--sim", choices=["native", "verilator"], default="native")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+
+    benches = load_benches()
+    if args.list:
+        print("\n".join(benches))
+        return 0
+    names = args.benches or [n for n, b in benches.items() if b.get("ci", True)]
+    missing = [n for n in names if n not in benches]
+    if missing:
+        print(f"unknown bench: {' '.join(missing)}")
+        return 2
+    expected_fail = known_failures()
+
+    passed = failed = waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_bench, n, benches[n], args.sim, args.seed) for n in names]
+        for job in concurrent.futures.as_completed(jobs):
+            name, outcomes, note, seconds = job.result()
+            if outcomes is None or not outcomes:
+                print(f"FAIL {name}: no results ({note or 'empty results file'})", flush=True)
+                failed += 1
+                continue
+            bench_broken = bool(note)
+            for test, outcome in outcomes:
+                key = f"{name}::{test}"
+                if outcome == "pass" and not bench_broken:
+                    print(f"pass {key}", flush=True)
+                    passed += 1
+                elif key in expected_fail:
+                    print(f"known {key} ({outcome})", flush=True)
+                    waived += 1
+                else:
+                    reason = outcome if outcome != "pass" else note
+                    print(f"FAIL {key}: {reason}", flush=True)
+                    failed += 1
+            if bench_broken:
+                print(f"FAIL {name}: {note}", flush=True)
+                failed += 1
+            print(f"---- {name} done in {seconds:.0f} s", flush=True)
+    print(f"known failures listed in the known-issues list: {waived}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

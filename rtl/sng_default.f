@@ -1,0 +1,3 @@
+-f rtl/sng_rtl.f
+-GNAV_PUB_EN=1
+-GSHADOW_EN=1

@@ -1,0 +1,3 @@
+-f rtl/sng_rtl.f
+-GNAV_PUB_EN=0
+-GSHADOW_EN=0
