@@ -43,3 +43,9 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+.PHONY: ci
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
