@@ -36,9 +36,19 @@ def known_failures():
 
 
 def expand_sources(bench):
+    rtl_dir = os.environ.get("SNG_RTL_DIR")
     sources = []
     for item in bench.get("sources", []):
-        sources.append(str(ROOT / item))
+        if item.endswith(".f"):
+            listed = [line.split("//")[0].strip() for line in (ROOT / item).read_text().splitlines()]
+            items = [line for line in listed if line and not line.startswith(("-", "+"))]
+        else:
+            items = [item]
+        for source in items:
+            if rtl_dir and source.startswith("rtl/"):
+                sources.append(str(Path(rtl_dir) / source[len("rtl/"):]))
+            else:
+                sources.append(str(ROOT / source))
     return sources
 
 
@@ -63,8 +73,8 @@ def cocotb_env(bench, build, seed):
             "SNG_ROOT": str(ROOT),
         }
     )
-    if bench.get("testcase"):
-        env["COCOTB_TEST_FILTER"] = bench["testcase"]
+    if os.environ.get("SNG_TEST_FILTER"):
+        env["COCOTB_TEST_FILTER"] = rf"(^|\.){os.environ['SNG_TEST_FILTER']}$"
     return env
 
 
@@ -130,7 +140,7 @@ def read_results(path):
 
 
 def run_bench(name, bench, sim, seed):
-    build = ROOT / "build" / sim / name
+    build = Path(os.environ.get("SNG_BUILD_DIR", ROOT / "build")) / sim / name
     build.mkdir(parents=True, exist_ok=True)
     results = build / "results.xml"
     if results.exists():
