@@ -14,15 +14,16 @@ module sng_ram_1r1w #(
   input  logic [WIDTH-1:0]  wr_data
 );
 
+`ifdef SYNTHESIS
   localparam int unsigned MACRO_THRESHOLD_BITS = 4096;
-  localparam int unsigned TILE_DEPTH = 128;
+  localparam bit SHALLOW_TILE = DEPTH <= 64;
+  localparam int unsigned TILE_DEPTH = SHALLOW_TILE ? 64 : 128;
   localparam int unsigned TILE_WIDTH = 64;
-  localparam int unsigned TILE_ADDR_W = 7;
+  localparam int unsigned TILE_ADDR_W = SHALLOW_TILE ? 6 : 7;
   localparam int unsigned TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_THRESHOLD_BITS;
 
-`ifdef SYNTHESIS
   if (USE_MACRO) begin : g_macro
     localparam int unsigned ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
 
@@ -41,17 +42,31 @@ module sng_ram_1r1w #(
 
     for (genvar row = 0; row < TILE_ROWS; row++) begin : g_row
       for (genvar col = 0; col < TILE_COLS; col++) begin : g_col
-        fakeregfile_128x64 u_tile (
-          .rclk     (clk),
-          .wclk     (clk),
-          .ren_in   (rd_en && ((rd_addr >> TILE_ADDR_W) == row)),
-          .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
-          .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-          .wen_in   (wr_en && ((wr_addr >> TILE_ADDR_W) == row)),
-          .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
-          .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-          .wmask_in ({TILE_WIDTH{1'b1}})
-        );
+        if (SHALLOW_TILE) begin : g_shallow
+          fakeregfile_64x64 u_tile (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+            .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+            .wen_in   (wr_en),
+            .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+            .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end else begin : g_deep
+          fakeregfile_128x64 u_tile (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (rd_en && ((rd_addr >> TILE_ADDR_W) == row)),
+            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+            .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+            .wen_in   (wr_en && ((wr_addr >> TILE_ADDR_W) == row)),
+            .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+            .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end
       end
     end
 

@@ -13,6 +13,7 @@ module sng_ram_1rw #(
   output logic [WIDTH-1:0]  rd_data
 );
 
+`ifdef SYNTHESIS
   localparam int unsigned MACRO_THRESHOLD_BITS = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_THRESHOLD_BITS;
   localparam bit WIDE_TILE = WIDTH > 64;
@@ -22,7 +23,6 @@ module sng_ram_1rw #(
   localparam int unsigned TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
 
-`ifdef SYNTHESIS
   if (USE_MACRO) begin : g_macro
     localparam int unsigned ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
 
