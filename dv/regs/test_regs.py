@@ -1,0 +1,850 @@
+# Register block tests
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
+
+import regs
+
+HOST_PORTS = 15
+REQ_W = 2 + 4 + 16 + 192
+RSP_W = 1 + 192
+PORT_NAMES = ([f"lookup{s}" for s in range(4)] + [f"leg{s}" for s in range(4)] + [f"fanout{s}" for s in range(4)]
+              + ["resolver", "scrub", "tracker"])
+TABLE_PORT = {
+    "SYMBOL": "lookup", "LEG_CONFIG": "leg", "LEG_STATE": "leg", "LIST0": "fanout", "LIST1": "fanout",
+    "BASKET": "resolver", "SCRUB_LIST0": "scrub", "SCRUB_LIST1": "scrub", "SCRUB_BASKET": "scrub",
+    "INDIRECT": "tracker", "CHANNEL": "tracker",
+}
+TABLE_SIZE = {
+    "LEG_CONFIG": 2560, "LEG_STATE": 2560, "LIST0": 5120, "LIST1": 5120, "BASKET": 1024, "SCRUB_LIST0": 32768,
+    "SCRUB_LIST1": 32768, "SCRUB_BASKET": 2048, "INDIRECT": 256, "CHANNEL": 128,
+}
+WATCHDOG_CYCLES = 20000
+
+# Packed layouts of the harness ports, most significant field first
+CFG_FIELDS = [("lane_enable", 4), ("vlan_required", 4), ("vlan_id", 48), ("udp_port", 64), ("max_frame_bytes", 16),
+              ("frame_timeout", 16), ("gap_hold", 16), ("hash_seed", 64), ("time_prescale", 16),
+              ("trigger_enable", 1), ("swap_start", 1), ("scrub_enable", 1), ("scrub_interval", 16),
+              ("publish_enable", 1), ("publish_interval", 16)]
+BG_REQ_FIELDS = [("op", 2), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
+BG_RSP_FIELDS = [("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
+                 ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
+                 ("coverage", 48), ("bad_critical", 16), ("slot_count", 48), ("slot_mask", 8), ("touched", 1),
+                 ("rebuilding", 1)]
+BG_READ, BG_INIT = 0, 2
+
+
+def unpack(value, fields):
+    result = {}
+    shift = sum(width for _, width in fields)
+    for name, width in fields:
+        shift -= width
+        result[name] = (value >> shift) & ((1 << width) - 1)
+    return result
+
+
+def pack(values, fields):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+class Watchdog:
+    """Fails the test when no progress is reported for a number of cycles."""
+
+    def __init__(self, dut, limit=WATCHDOG_CYCLES):
+        self.dut = dut
+        self.limit = limit
+        self.idle = 0
+        cocotb.start_soon(self._run())
+
+    def kick(self):
+        self.idle = 0
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.idle += 1
+            assert self.idle < self.limit, f"no progress for {self.limit} cycles"
+
+
+class UnitResponder:
+    """Answers table requests on the unit ports and keeps a memory per port."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.memory = [dict() for _ in range(HOST_PORTS)]
+        self.latency = [2] * HOST_PORTS
+        self.ready_delay = [0] * HOST_PORTS
+        self.mute = set()
+        self.force_error = set()
+        self.seen = []
+        self.waiting = [0] * HOST_PORTS
+        self.answers = []
+        dut.host_req_ready.value = 0
+        dut.host_rsp_valid.value = 0
+        dut.host_rsp_bits.value = 0
+        cocotb.start_soon(self._run())
+
+    def _answer(self, port, op, table, addr, wdata):
+        key = (table, addr)
+        if op == regs.OP_WRITE:
+            self.memory[port][key] = wdata
+            rdata = random.getrandbits(192)
+        elif op == regs.OP_READ:
+            rdata = self.memory[port].get(key, (port << 180) | (table << 160) | addr)
+        else:
+            rdata = wdata ^ (0xA5 << 100) ^ port
+        return (port in self.force_error), rdata
+
+    async def _run(self):
+        ready = 0
+        rsp_valid = 0
+        rsp_bits = 0
+        cycle = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            cycle += 1
+            self.dut.host_req_ready.value = ready
+            self.dut.host_rsp_valid.value = rsp_valid
+            self.dut.host_rsp_bits.value = rsp_bits
+            await ReadOnly()
+            valid = int(self.dut.host_req_valid.value)
+            req_bits = int(self.dut.host_req_bits.value)
+
+            # Take the requests that met ready
+            for port in range(HOST_PORTS):
+                if not (valid >> port) & 1:
+                    self.waiting[port] = 0
+                    continue
+                if (ready >> port) & 1:
+                    req = (req_bits >> (port * REQ_W)) & ((1 << REQ_W) - 1)
+                    wdata = req & ((1 << 192) - 1)
+                    addr = (req >> 192) & 0xFFFF
+                    table = (req >> 208) & 0xF
+                    op = (req >> 212) & 0x3
+                    self.seen.append((port, op, table, addr, wdata))
+                    error, rdata = self._answer(port, op, table, addr, wdata)
+                    self.answers.append((cycle + self.latency[port], port, error, rdata))
+                    self.waiting[port] = -1
+                elif self.waiting[port] >= 0:
+                    self.waiting[port] += 1
+
+            # Decide the next cycle
+            ready = 0
+            for port in range(HOST_PORTS):
+                if port not in self.mute and self.waiting[port] > self.ready_delay[port]:
+                    ready |= 1 << port
+            rsp_valid = 0
+            rsp_bits = 0
+            due = [a for a in self.answers if a[0] == cycle + 1]
+            self.answers = [a for a in self.answers if a[0] != cycle + 1]
+            for _, port, error, rdata in due:
+                rsp_valid |= 1 << port
+                rsp_bits |= ((error << 192) | rdata) << (port * RSP_W)
+
+
+class BankResponder:
+    """Answers the background port with rows held per bank and row."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rows = {}
+        self.seen = []
+        self.answer_init = False
+        self.latency = 3
+        self.answers = []
+        dut.bg_req_ready.value = 0
+        dut.bg_rsp_valid.value = 0
+        dut.bg_rsp_bits.value = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        ready = 0
+        rsp = None
+        cycle = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            cycle += 1
+            self.dut.bg_req_ready.value = ready
+            self.dut.bg_rsp_valid.value = 1 if rsp is not None else 0
+            self.dut.bg_rsp_bits.value = rsp if rsp is not None else 0
+            await ReadOnly()
+            if int(self.dut.bg_req_valid.value) and ready:
+                req = unpack(int(self.dut.bg_req_bits.value), BG_REQ_FIELDS)
+                bank = int(self.dut.bg_bank.value)
+                self.seen.append((bank, req))
+                if req["op"] == BG_READ:
+                    self.answers.append((cycle + self.latency, self.rows.get((bank, req["row"]), 0)))
+                elif self.answer_init:
+                    self.answers.append((cycle + 1, random.getrandbits(634)))
+            ready = int(self.dut.bg_req_valid.value) and not ready
+            rsp = None
+            for answer in [a for a in self.answers if a[0] == cycle + 1]:
+                rsp = answer[1]
+            self.answers = [a for a in self.answers if a[0] > cycle + 1]
+
+
+async def start(dut, init_done=1):
+    Clock(dut.clk, 10, unit="ns").start()
+    dut.rst_n.value = 0
+    dut.init_done.value = 0
+    dut.swap_active.value = 0
+    for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
+        getattr(dut, name).value = 0
+    for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arprot",
+                 "arvalid", "rready"):
+        getattr(dut, f"s_axil_{name}").value = 0
+    await ClockCycles(dut.clk, 5)
+    dut.rst_n.value = 1
+    dut.init_done.value = init_done
+    await RisingEdge(dut.clk)
+
+
+def master(dut):
+    return AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+
+
+async def read(axil, addr):
+    response = await axil.read(addr, 4)
+    return int.from_bytes(response.data, "little"), response.resp
+
+
+async def write(axil, addr, value, strobe=0xF):
+    data = value.to_bytes(4, "little")
+    if strobe == 0xF:
+        response = await axil.write(addr, data)
+        return response.resp
+    resp = AxiResp.OKAY
+    for byte in range(4):
+        if (strobe >> byte) & 1:
+            response = await axil.write(addr + byte, data[byte:byte + 1])
+            resp = response.resp if response.resp != AxiResp.OKAY else resp
+    return resp
+
+
+def cfg(dut):
+    return unpack(int(dut.cfg_bits.value), CFG_FIELDS)
+
+
+async def command(axil, watchdog, table, op, slice_index=0, addr=0, data=None, wait=True):
+    if data is not None:
+        for index, word in enumerate(regs.split_words(data)):
+            await write(axil, regs.BY_NAME[f"TBL_DATA{index}"].offset, word)
+    await write(axil, regs.BY_NAME["TBL_CMD"].offset, regs.command_word(table, op, slice_index, addr))
+    status = 0
+    if wait:
+        for _ in range(6000):
+            status, _ = await read(axil, regs.BY_NAME["TBL_STATUS"].offset)
+            if not status & regs.TBL_BUSY:
+                break
+        watchdog.kick()
+    return status
+
+
+async def read_data(axil):
+    words = []
+    for index in range(6):
+        value, _ = await read(axil, regs.BY_NAME[f"TBL_DATA{index}"].offset)
+        words.append(value)
+    return regs.join_words(words)
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register reads its reset value, and the window is busy until init is done."""
+    await start(dut, init_done=0)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    shadow = int(dut.build_shadow.value)
+    nav_pub = int(dut.build_nav_pub.value)
+    for reg in regs.REGISTERS:
+        value, resp = await read(axil, reg.offset)
+        expected = reg.reset
+        if reg.name == "BUILD":
+            expected = nav_pub | shadow << 1
+        dut._log.info("%-16s 0x%04x = 0x%08x", reg.name, reg.offset, value)
+        assert resp == AxiResp.OKAY, f"{reg.name}: {resp}"
+        assert value == expected, f"{reg.name}: 0x{value:08x}, expected 0x{expected:08x}"
+        watchdog.kick()
+    for group, unit, index in regs.all_counters():
+        value, resp = await read(axil, regs.counter_address(group, unit, index))
+        assert resp == AxiResp.OKAY and value == 0, f"counter {group}{unit}.{index}: {value} {resp}"
+        watchdog.kick()
+    dut._log.info("all %d counters read 0", len(list(regs.all_counters())))
+
+    dut.init_done.value = 1
+    await ClockCycles(dut.clk, 2)
+    status, _ = await read(axil, regs.BY_NAME["STATUS"].offset)
+    assert status == 1, f"STATUS 0x{status:x} after init"
+    status, _ = await read(axil, regs.BY_NAME["TBL_STATUS"].offset)
+    assert status == 0, f"TBL_STATUS 0x{status:x} after init"
+    dut.swap_active.value = 1
+    status, _ = await read(axil, regs.BY_NAME["STATUS"].offset)
+    assert status == 3, "SWAP_ACTIVE not seen"
+    dut._log.info("status bits follow init and swap")
+
+
+@cocotb.test()
+async def test_read_write(dut):
+    """Writable registers keep their bits, strobes merge, read-only ones ignore writes, cfg follows."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    rng = random.Random(7)
+    image = {reg.name: reg.reset for reg in regs.REGISTERS}
+    image["BUILD"] = int(dut.build_nav_pub.value) | int(dut.build_shadow.value) << 1
+    image["STATUS"] = 1
+    image["TBL_STATUS"] = 0
+    plain = [reg for reg in regs.REGISTERS if reg.access == "RW" and not reg.name.startswith("TBL_")
+             and reg.name != "CTRL"]
+
+    for round_index in range(3):
+        for reg in plain + [regs.BY_NAME[f"TBL_DATA{k}"] for k in range(6)]:
+            value = rng.getrandbits(32)
+            strobe = 0xF if round_index == 0 else rng.randrange(1, 16)
+            resp = await write(axil, reg.offset, value, strobe)
+            assert resp == AxiResp.OKAY
+            mask = sum(0xFF << (8 * b) for b in range(4) if (strobe >> b) & 1) & reg.mask
+            image[reg.name] = (image[reg.name] & ~mask) | (value & mask)
+        for reg in regs.REGISTERS:
+            if reg.access == "WO" or reg.name in ("IRQ_STATUS", "IRQ_PENDING"):
+                continue
+            value, _ = await read(axil, reg.offset)
+            assert value == image[reg.name], f"{reg.name}: 0x{value:08x}, expected 0x{image[reg.name]:08x}"
+        watchdog.kick()
+        dut._log.info("round %d: %d registers read back", round_index, len(regs.REGISTERS))
+
+    # Read-only registers ignore writes
+    for name in ("ID", "BUILD", "STATUS", "IRQ_PENDING", "TBL_STATUS"):
+        reg = regs.BY_NAME[name]
+        assert await write(axil, reg.offset, 0xFFFFFFFF) == AxiResp.OKAY
+        value, _ = await read(axil, reg.offset)
+        assert value == image[name], f"{name} changed by a write"
+
+    # Configuration output
+    await ClockCycles(dut.clk, 2)
+    fields = cfg(dut)
+    lane_ctrl = image["LANE_CTRL"]
+    assert fields["lane_enable"] == lane_ctrl & 0xF
+    assert fields["vlan_required"] == (lane_ctrl >> 8) & 0xF
+    for lane in range(4):
+        word = image[f"LANE_FILTER{lane}"]
+        assert (fields["udp_port"] >> (16 * lane)) & 0xFFFF == word & 0xFFFF, f"lane {lane} port"
+        assert (fields["vlan_id"] >> (12 * lane)) & 0xFFF == (word >> 16) & 0xFFF, f"lane {lane} vid"
+    assert fields["max_frame_bytes"] == image["MAX_FRAME"]
+    assert fields["frame_timeout"] == image["FRAME_TIMEOUT"]
+    assert fields["gap_hold"] == image["GAP_HOLD"]
+    assert fields["hash_seed"] == image["HASH_SEED_HI"] << 32 | image["HASH_SEED_LO"]
+    assert fields["time_prescale"] == image["TIME_PRESCALE"]
+    assert fields["scrub_interval"] == image["SCRUB_INTERVAL"]
+    assert fields["publish_interval"] == image["PUBLISH_INTERVAL"]
+    dut._log.info("cfg matches the registers")
+
+    # Control bits and the swap pulse
+    nav_pub = int(dut.build_nav_pub.value)
+    shadow = int(dut.build_shadow.value)
+    pulses = []
+
+    async def watch_swap():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            pulses.append(cfg(dut)["swap_start"])
+
+    cocotb.start_soon(watch_swap())
+    ctrl = regs.BY_NAME["CTRL"].offset
+    await write(axil, ctrl, regs.CTRL_TRIGGER_ENABLE | regs.CTRL_SCRUB_ENABLE | regs.CTRL_PUBLISH_ENABLE
+                | regs.CTRL_SWAP_START)
+    await ClockCycles(dut.clk, 4)
+    value, _ = await read(axil, ctrl)
+    assert value == 0x7, f"CTRL 0x{value:x}, SWAP_START must read 0"
+    fields = cfg(dut)
+    assert fields["trigger_enable"] == 1 and fields["scrub_enable"] == 1
+    assert fields["publish_enable"] == nav_pub
+    assert sum(pulses) == shadow, f"swap_start pulsed {sum(pulses)} cycles"
+    await write(axil, ctrl, 0x0, strobe=0x1)
+    fields = cfg(dut)
+    assert fields["trigger_enable"] == 0 and fields["scrub_enable"] == 0 and fields["publish_enable"] == 0
+    dut._log.info("control bits and swap pulse checked")
+
+    # Unmapped addresses
+    for addr in (0x0044, 0x005C, 0x0064, 0x0088, 0x00A8, 0x0100, 0x1038, 0x10FC, 0x111C, 0x1180, 0x122C,
+                 0x1310, 0x1390, 0x2000, 0xFFFC):
+        value, resp = await read(axil, addr)
+        assert resp == AxiResp.SLVERR and value == 0, f"read 0x{addr:04x}: {resp} 0x{value:x}"
+        assert await write(axil, addr, 0x12345678) == AxiResp.SLVERR, f"write 0x{addr:04x}"
+    watchdog.kick()
+    dut._log.info("unmapped addresses answer SLVERR")
+
+
+async def raw_write(dut, addr, value, strobe=0xF, events=None):
+    """Write with both channels valid in one cycle, and optionally pulse events in that same cycle."""
+    dut.s_axil_awaddr.value = addr
+    dut.s_axil_wdata.value = value
+    dut.s_axil_wstrb.value = strobe
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    if events:
+        for name, bits in events.items():
+            getattr(dut, name).value = bits
+    while True:
+        await ReadOnly()
+        accepted = int(dut.s_axil_awready.value)
+        await RisingEdge(dut.clk)
+        if events:
+            for name in events:
+                getattr(dut, name).value = 0
+            events = None
+        if accepted:
+            break
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    while True:
+        await ReadOnly()
+        if int(dut.s_axil_bvalid.value):
+            resp = int(dut.s_axil_bresp.value)
+            await RisingEdge(dut.clk)
+            return resp
+        await RisingEdge(dut.clk)
+
+
+async def raw_read(dut, addr):
+    value, _ = await raw_read_full(dut, addr)
+    return value
+
+
+async def raw_read_full(dut, addr):
+    dut.s_axil_araddr.value = addr
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    while True:
+        await ReadOnly()
+        accepted = int(dut.s_axil_arready.value)
+        await RisingEdge(dut.clk)
+        if accepted:
+            break
+    dut.s_axil_arvalid.value = 0
+    while True:
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value):
+            value = int(dut.s_axil_rdata.value)
+            resp = int(dut.s_axil_rresp.value)
+            await RisingEdge(dut.clk)
+            return value, resp
+        await RisingEdge(dut.clk)
+
+
+async def pulse(dut, name, bits):
+    getattr(dut, name).value = bits
+    await RisingEdge(dut.clk)
+    getattr(dut, name).value = 0
+
+
+@cocotb.test()
+async def test_interrupts(dut):
+    """Each source sets its status bit, enables gate irq, write-one-to-clear, event wins over clear."""
+    await start(dut)
+    watchdog = Watchdog(dut)
+    status_addr = regs.BY_NAME["IRQ_STATUS"].offset
+    enable_addr = regs.BY_NAME["IRQ_ENABLE"].offset
+    pending_addr = regs.BY_NAME["IRQ_PENDING"].offset
+    track_gap = 1 << regs.TRACK_EVENTS.index("GAP")
+    insert_fail = 1 << regs.SLICE_EVENTS.index("INSERT_FAIL")
+    sources = {
+        "GAP": ("track_events", track_gap << (7 * 2)),
+        "SCRUB_CORRECT": ("scrub_events", 1 << regs.SCRUB_EVENTS.index("CORRECT")),
+        "SWAP_DONE": ("scrub_events", 1 << regs.SCRUB_EVENTS.index("SWAP")),
+        "INSERT_FAIL": ("slice_events", insert_fail << (11 * 3)),
+    }
+    for kill in [e for e in regs.PARSE_EVENTS if e.startswith("KILL_")]:
+        sources[f"FRAME_KILL {kill}"] = ("parse_events", 1 << (14 * 1 + regs.PARSE_EVENTS.index(kill)))
+
+    # Events that are no interrupt source
+    quiet = {
+        "parse_events": (1 << 14 * 4) - 1 & ~sum(((1 << 7) - 1) << (7 + 14 * lane) for lane in range(4)),
+        "track_events": (1 << 7 * 4) - 1 & ~sum(track_gap << (7 * lane) for lane in range(4)),
+        "slice_events": (1 << 11 * 4) - 1 & ~sum(insert_fail << (11 * s) for s in range(4)),
+        "out_events": 0xF,
+        "scrub_events": 0xF & ~(1 << 1 | 1 << 3),
+    }
+    for name, bits in quiet.items():
+        await pulse(dut, name, bits)
+    await ClockCycles(dut.clk, 3)
+    assert await raw_read(dut, status_addr) == 0, "a non-source event set IRQ_STATUS"
+    dut._log.info("non-source events leave IRQ_STATUS clear")
+
+    for label, (name, bits) in sources.items():
+        source = label.split()[0]
+        await pulse(dut, name, bits)
+        await ClockCycles(dut.clk, 3)
+        status = await raw_read(dut, status_addr)
+        assert status == regs.IRQ[source], f"{label}: IRQ_STATUS 0x{status:x}"
+        assert int(dut.irq.value) == 0, "irq without enable"
+        await raw_write(dut, status_addr, regs.IRQ[source])
+        assert await raw_read(dut, status_addr) == 0, f"{label}: not cleared"
+        watchdog.kick()
+        dut._log.info("source %s checked", label)
+
+    # Enable gates irq
+    await raw_write(dut, enable_addr, regs.IRQ["GAP"] | regs.IRQ["SWAP_DONE"])
+    await pulse(dut, "scrub_events", 1 << regs.SCRUB_EVENTS.index("CORRECT"))
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 0, "irq from a disabled source"
+    await pulse(dut, "track_events", track_gap)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1, "irq missing"
+    assert await raw_read(dut, pending_addr) == regs.IRQ["GAP"]
+    await raw_write(dut, status_addr, regs.IRQ["GAP"] | regs.IRQ["SCRUB_CORRECT"])
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 0, "irq stays high after clear"
+    dut._log.info("enable and pending checked")
+
+    # An event that meets its clear keeps the bit
+    await pulse(dut, "track_events", track_gap)
+    await ClockCycles(dut.clk, 3)
+    await raw_write(dut, status_addr, regs.IRQ["GAP"], events={"track_events": track_gap})
+    await ClockCycles(dut.clk, 3)
+    assert await raw_read(dut, status_addr) == regs.IRQ["GAP"], "event lost against its clear"
+    assert int(dut.irq.value) == 1
+    await raw_write(dut, status_addr, 0x3F)
+    assert await raw_read(dut, status_addr) == 0
+    dut._log.info("event wins over clear")
+
+
+@cocotb.test()
+async def test_counters(dut):
+    """Random event traffic is counted exactly, counters clear singly, all at once and against an event."""
+    await start(dut)
+    watchdog = Watchdog(dut)
+    rng = random.Random(11)
+    layout = {"parse_events": ("parse", 4, 14), "track_events": ("track", 4, 7), "slice_events": ("slice", 4, 11),
+              "out_events": ("out", 1, 4), "scrub_events": ("scrub", 1, 4)}
+    expected = {key: 0 for key in regs.all_counters()}
+
+    for cycle in range(600):
+        for name, (group, units, events) in layout.items():
+            bits = rng.getrandbits(units * events) & rng.getrandbits(units * events)
+            getattr(dut, name).value = bits
+            for unit in range(units):
+                for index in range(events):
+                    if (bits >> (unit * events + index)) & 1:
+                        expected[(group, unit, index)] += 1
+        await RisingEdge(dut.clk)
+    for name in layout:
+        getattr(dut, name).value = 0
+    await ClockCycles(dut.clk, 3)
+    watchdog.kick()
+
+    async def check_all(label):
+        for key in regs.all_counters():
+            value, resp = await raw_read_full(dut, regs.counter_address(*key))
+            assert resp == 0
+            assert value == expected[key], f"{label}: counter {key} = {value}, expected {expected[key]}"
+        watchdog.kick()
+        dut._log.info("%s: %d counters match", label, len(expected))
+
+    await check_all("after traffic")
+
+    # Clear single counters
+    for key in rng.sample(sorted(expected), 12):
+        assert await raw_write(dut, regs.counter_address(*key), rng.getrandbits(32)) == 0
+        expected[key] = 0
+    await check_all("after single clears")
+
+    # Clear all
+    assert await raw_write(dut, regs.BY_NAME["COUNTER_CLEAR"].offset, 0x1) == 0
+    expected = {key: 0 for key in expected}
+    await check_all("after clear all")
+    value, resp = await raw_read_full(dut, regs.BY_NAME["COUNTER_CLEAR"].offset)
+    assert value == 0 and resp == 0
+
+    # An event that meets a clear counts after it
+    record = 1 << regs.PARSE_EVENTS.index("RECORD")
+    await pulse(dut, "parse_events", record)
+    await pulse(dut, "parse_events", record)
+    await ClockCycles(dut.clk, 3)
+    address = regs.counter_address("parse", 0, "RECORD")
+    assert await raw_read(dut, address) == 2
+    await raw_write(dut, address, 0, events={"parse_events": record})
+    await ClockCycles(dut.clk, 3)
+    value = await raw_read(dut, address)
+    assert value == 1, f"event against clear: {value}"
+    await raw_write(dut, regs.BY_NAME["COUNTER_CLEAR"].offset, 1, events={"parse_events": record})
+    await ClockCycles(dut.clk, 3)
+    value = await raw_read(dut, address)
+    assert value == 1, f"event against clear all: {value}"
+    dut._log.info("events that meet a clear are counted after it")
+
+
+@cocotb.test()
+async def test_window(dut):
+    """Every table command reaches its unit port once, and the window reports data, errors and refusals."""
+    await start(dut, init_done=0)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    BankResponder(dut)
+    rng = random.Random(5)
+    shadow = int(dut.build_shadow.value)
+    status_addr = regs.BY_NAME["TBL_STATUS"].offset
+
+    # Commands before init are ignored
+    status = await command(axil, watchdog, "LEG_STATE", regs.OP_READ, 1, 5, wait=False)
+    await ClockCycles(dut.clk, 20)
+    status, _ = await read(axil, status_addr)
+    assert status == regs.TBL_BUSY | regs.TBL_IGNORED, f"before init: 0x{status:x}"
+    assert not units.seen, "request sent before init"
+    dut.init_done.value = 1
+    await ClockCycles(dut.clk, 2)
+    dut._log.info("window busy and deaf until init")
+
+    cases = []
+    for table, port_name in TABLE_PORT.items():
+        ops = [regs.OP_READ, regs.OP_INSERT, regs.OP_DELETE] if table == "SYMBOL" else [regs.OP_WRITE, regs.OP_READ]
+        for op in ops:
+            for slice_index in (range(4) if port_name in ("lookup", "leg", "fanout") else [rng.randrange(4)]):
+                if table == "SYMBOL":
+                    addr = rng.choice([rng.randrange(4096), regs.SYMBOL_BY_ID | rng.randrange(4096)])
+                else:
+                    addr = rng.randrange(TABLE_SIZE[table])
+                cases.append((table, op, slice_index, addr))
+
+    for table, op, slice_index, addr in cases:
+        if table in ("LIST1", "SCRUB_LIST1") and not shadow:
+            continue
+        if table == "SCRUB_BASKET" and not shadow:
+            addr &= 0x3FF
+        port_name = TABLE_PORT[table]
+        port = PORT_NAMES.index(port_name + (str(slice_index) if port_name in ("lookup", "leg", "fanout") else ""))
+        data = rng.getrandbits(192)
+        units.seen.clear()
+        status = await command(axil, watchdog, table, op, slice_index, addr, data)
+        assert status == 0, f"{table} op {op}: status 0x{status:x}"
+        assert len(units.seen) == 1, f"{table}: {len(units.seen)} requests"
+        seen = units.seen[0]
+        assert seen == (port, op, regs.TABLES[table], addr, data), f"{table}: request {seen}"
+        result = await read_data(axil)
+        if op == regs.OP_WRITE:
+            assert result == data, f"{table}: write changed TBL_DATA"
+        elif op == regs.OP_READ and (regs.TABLES[table], addr) in units.memory[port]:
+            assert result == units.memory[port][(regs.TABLES[table], addr)], f"{table}: read data"
+        else:
+            expected = units._answer(port, op, regs.TABLES[table], addr, data)[1]
+            assert result == expected, f"{table} op {op}: response not loaded"
+        dut._log.info("%-12s op %d slice %d addr 0x%04x -> %s", table, op, slice_index, addr, PORT_NAMES[port])
+
+    # Read back what was written
+    for port in range(HOST_PORTS):
+        for (table, addr), word in list(units.memory[port].items())[:1]:
+            name = [t for t, code in regs.TABLES.items() if code == table][0]
+            slice_index = port % 4 if port < 12 else 0
+            await command(axil, watchdog, name, regs.OP_READ, slice_index, addr)
+            assert await read_data(axil) == word, f"{name}: read back"
+    dut._log.info("written words read back through the window")
+
+    # Refused commands touch no unit
+    refused = [(12, regs.OP_READ, 0), (15, regs.OP_WRITE, 0), ("SYMBOL", regs.OP_WRITE, 0),
+               ("SYMBOL", regs.OP_READ, 0x1000), ("LEG_CONFIG", regs.OP_INSERT, 0), ("LEG_STATE", regs.OP_WRITE, 2560),
+               ("LIST0", regs.OP_READ, 5120), ("BASKET", regs.OP_WRITE, 1024), ("BASKET_INIT", regs.OP_WRITE, 1024),
+               ("BASKET_INIT", regs.OP_DELETE, 0), ("SCRUB_BASKET", regs.OP_READ, 2048),
+               ("INDIRECT", regs.OP_WRITE, 256), ("CHANNEL", regs.OP_READ, 128)]
+    if not shadow:
+        refused += [("LIST1", regs.OP_WRITE, 0), ("SCRUB_LIST1", regs.OP_READ, 0), ("SCRUB_BASKET", regs.OP_READ, 1024)]
+    await write(axil, regs.BY_NAME["IRQ_STATUS"].offset, 0x3F)
+    for table, op, addr in refused:
+        units.seen.clear()
+        status = await command(axil, watchdog, table, op, 0, addr)
+        assert status == regs.TBL_ERROR, f"{table} op {op} addr {addr}: status 0x{status:x}"
+        assert not units.seen, f"{table}: refused command reached a unit"
+    value, _ = await read(axil, regs.BY_NAME["IRQ_STATUS"].offset)
+    assert value == regs.IRQ["TABLE_DONE"], "TABLE_DONE not set"
+    dut._log.info("%d refused commands checked", len(refused))
+
+    # Unit error is reported and cleared by the next command
+    units.force_error.add(HOST_PORTS - 1)
+    status = await command(axil, watchdog, "CHANNEL", regs.OP_WRITE, 0, 3, rng.getrandbits(82))
+    assert status == regs.TBL_ERROR, f"unit error: 0x{status:x}"
+    units.force_error.clear()
+    status = await command(axil, watchdog, "CHANNEL", regs.OP_READ, 0, 3)
+    assert status == 0
+
+    # A slow unit: commands and data writes while busy are ignored
+    port = PORT_NAMES.index("resolver")
+    units.ready_delay[port] = 30
+    units.latency[port] = 40
+    data = rng.getrandbits(192)
+    await command(axil, watchdog, "BASKET", regs.OP_WRITE, 0, 17, data, wait=False)
+    status, _ = await read(axil, status_addr)
+    assert status == regs.TBL_BUSY
+    units.seen.clear()
+    await write(axil, regs.BY_NAME["TBL_CMD"].offset, regs.command_word("BASKET", regs.OP_READ, 0, 3))
+    await write(axil, regs.BY_NAME["TBL_DATA0"].offset, 0xDEADBEEF)
+    status, _ = await read(axil, status_addr)
+    assert status == regs.TBL_BUSY | regs.TBL_IGNORED, f"ignored: 0x{status:x}"
+    for _ in range(200):
+        status, _ = await read(axil, status_addr)
+        if not status & regs.TBL_BUSY:
+            break
+    assert status == regs.TBL_IGNORED, f"after slow command: 0x{status:x}"
+    assert len(units.seen) == 1 and units.seen[0][4] == data, "ignored write reached the request"
+    assert await read_data(axil) == data
+    value, _ = await read(axil, regs.BY_NAME["TBL_CMD"].offset)
+    assert value == regs.command_word("BASKET", regs.OP_WRITE, 0, 17), "ignored command changed TBL_CMD"
+    units.ready_delay[port] = 0
+    units.latency[port] = 2
+    watchdog.kick()
+    dut._log.info("busy window ignores commands and data")
+
+    # A unit that never answers times out
+    port = PORT_NAMES.index("scrub")
+    units.mute.add(port)
+    status = await command(axil, watchdog, "SCRUB_LIST0", regs.OP_READ, 0, 99)
+    assert status == regs.TBL_ERROR | regs.TBL_TIMEOUT, f"timeout: 0x{status:x}"
+    assert int(dut.host_req_valid.value) == 0, "request left standing"
+    units.mute.clear()
+    status = await command(axil, watchdog, "SCRUB_LIST0", regs.OP_READ, 0, 99)
+    assert status == 0, "window not usable after a timeout"
+    dut._log.info("timeout checked")
+
+
+@cocotb.test()
+async def test_basket_rows(dut):
+    """Basket init goes to bank basket mod 8, reads return the four views of the row."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    UnitResponder(dut)
+    bank = BankResponder(dut)
+    bank.answer_init = True
+    rng = random.Random(3)
+
+    for basket in rng.sample(range(1024), 12):
+        cash = rng.getrandbits(64)
+        bad = rng.getrandbits(16)
+        rebuilding = rng.getrandbits(1)
+        word = cash | bad << 64 | rebuilding << 80
+        bank.seen.clear()
+        status = await command(axil, watchdog, "BASKET_INIT", regs.OP_WRITE, 0, regs.basket_row_addr(basket), word)
+        assert status == 0, f"init {basket}: 0x{status:x}"
+        assert len(bank.seen) == 1
+        seen_bank, req = bank.seen[0]
+        assert seen_bank == basket % 8 and req["row"] == basket // 8, f"init {basket}: bank {seen_bank} {req}"
+        assert req["op"] == BG_INIT and req["cash"] == cash and req["bad_critical"] == bad
+        assert req["rebuilding"] == rebuilding
+        assert await read_data(axil) == word, "init changed TBL_DATA"
+
+        row = {name: rng.getrandbits(width) for name, width in BG_RSP_FIELDS}
+        bank.rows[(basket % 8, basket // 8)] = pack(row, BG_RSP_FIELDS)
+        views = [
+            row["nav_bid_sum"] | row["nav_bid_carry"] << 80,
+            row["nav_ask_sum"] | row["nav_ask_carry"] << 80,
+            row["etf_scaled_bid"] | row["etf_scaled_ask"] << 64 | row["coverage"] << 128 | row["bad_critical"] << 176,
+            (row["etf_raw_bid"] | row["etf_raw_ask"] << 32 | row["slot_count"] << 64 | row["slot_mask"] << 112
+             | row["touched"] << 120 | row["rebuilding"] << 121),
+        ]
+        for view, expected in enumerate(views):
+            bank.seen.clear()
+            status = await command(axil, watchdog, "BASKET_INIT", regs.OP_READ, 0, regs.basket_row_addr(basket, view))
+            assert status == 0
+            assert bank.seen[0][1]["op"] == BG_READ and bank.seen[0][0] == basket % 8
+            value = await read_data(axil)
+            assert value == expected, f"basket {basket} view {view}: 0x{value:x} expected 0x{expected:x}"
+        dut._log.info("basket %d: init and four views checked", basket)
+
+
+@cocotb.test()
+async def test_reset_edges(dut):
+    """No transfer during reset, an access in the first cycle after it, and a reset in mid-transaction."""
+    Clock(dut.clk, 10, unit="ns").start()
+    dut.rst_n.value = 0
+    dut.init_done.value = 0
+    dut.swap_active.value = 0
+    for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
+        getattr(dut, name).value = 0
+    Watchdog(dut)
+    gap_hold = regs.BY_NAME["GAP_HOLD"].offset
+
+    # Requests held through reset are not taken
+    dut.s_axil_awaddr.value = gap_hold
+    dut.s_axil_wdata.value = 0x1234
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    dut.s_axil_araddr.value = gap_hold
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_rready.value = 1
+    dut.s_axil_awprot.value = 0
+    dut.s_axil_arprot.value = 0
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.s_axil_awready.value) == 0 and int(dut.s_axil_wready.value) == 0, "write taken in reset"
+        assert int(dut.s_axil_arready.value) == 0
+    dut._log.info("no handshake while rst_n is low")
+
+    # First cycle after reset: the held write is taken at once
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.s_axil_awready.value) == 1, "write not taken in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    assert await raw_read(dut, gap_hold) == 0x1234, "write of the first cycle lost"
+    dut._log.info("access in the first cycle after reset completes")
+
+    # Reset in mid-read, then a read in the first cycle after it
+    await raw_write(dut, gap_hold, 0x55)
+    dut.s_axil_araddr.value = gap_hold
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 0
+    await RisingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.s_axil_rvalid.value) == 0, "read answered across reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.s_axil_rready.value = 1
+    dut.s_axil_arvalid.value = 1
+    await ReadOnly()
+    assert int(dut.s_axil_arready.value) == 1, "read not taken in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    for _ in range(3):
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value):
+            break
+        await RisingEdge(dut.clk)
+    assert int(dut.s_axil_rvalid.value) == 1
+    assert int(dut.s_axil_rdata.value) == regs.BY_NAME["GAP_HOLD"].reset, "register not back at reset value"
+    await RisingEdge(dut.clk)
+    dut._log.info("reset in mid-read drops the read, registers return to reset values")
+
+    # Reset with a table command in flight
+    dut.init_done.value = 1
+    units = UnitResponder(dut)
+    units.latency[PORT_NAMES.index("tracker")] = 30
+    await raw_write(dut, regs.BY_NAME["TBL_CMD"].offset, regs.command_word("INDIRECT", regs.OP_READ, 0, 9))
+    await ClockCycles(dut.clk, 5)
+    dut.rst_n.value = 0
+    dut.init_done.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 40)
+    assert await raw_read(dut, regs.BY_NAME["TBL_STATUS"].offset) == regs.TBL_BUSY, "window state kept over reset"
+    assert await raw_read(dut, regs.BY_NAME["TBL_DATA0"].offset) == 0, "late answer written after reset"
+    dut._log.info("reset aborts the table command")

@@ -1,0 +1,162 @@
+// Register block checks
+
+module sng_regs_chk
+  import sng_pkg::*;
+  import sng_regs_pkg::*;
+(
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic      [REG_ADDR_W-1:0] s_axil_awaddr,
+  input logic                       s_axil_awvalid,
+  input logic                       s_axil_awready,
+  input logic      [REG_DATA_W-1:0] s_axil_wdata,
+  input logic      [REG_STRB_W-1:0] s_axil_wstrb,
+  input logic                       s_axil_wvalid,
+  input logic                       s_axil_wready,
+  input logic      [           1:0] s_axil_bresp,
+  input logic                       s_axil_bvalid,
+  input logic                       s_axil_bready,
+  input logic      [REG_ADDR_W-1:0] s_axil_araddr,
+  input logic                       s_axil_arvalid,
+  input logic                       s_axil_arready,
+  input logic      [REG_DATA_W-1:0] s_axil_rdata,
+  input logic      [           1:0] s_axil_rresp,
+  input logic                       s_axil_rvalid,
+  input logic                       s_axil_rready,
+  input logic      [HOST_PORTS-1:0] host_req_valid,
+  input logic      [HOST_PORTS-1:0] host_req_ready,
+  input host_req_t                  host_req,
+  input logic                       window_timeout,
+  input logic                       init_done
+);
+
+  localparam int unsigned WRITE_RESPONSE_CYCLES = 2;
+  localparam int unsigned READ_RESPONSE_CYCLES = 2;
+
+  logic aw_fire;
+  logic ar_fire;
+  logic b_fire;
+  logic r_fire;
+  logic write_open;
+  logic read_open;
+  logic host_waiting;
+
+  assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign ar_fire = s_axil_arvalid && s_axil_arready;
+  assign b_fire = s_axil_bvalid && s_axil_bready;
+  assign r_fire = s_axil_rvalid && s_axil_rready;
+  assign host_waiting = |(host_req_valid & ~host_req_ready);
+
+  // Track the open transactions
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_open <= 1'b0;
+      read_open  <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        write_open <= 1'b1;
+      end else if (b_fire) begin
+        write_open <= 1'b0;
+      end
+      if (ar_fire) begin
+        read_open <= 1'b1;
+      end else if (r_fire) begin
+        read_open <= 1'b0;
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Nothing is accepted in reset, nothing is answered after it
+  a_no_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready
+                                         && !s_axil_arready);
+  a_idle_after_reset :
+  assert property (disable iff (1'b0) !rst_n ##1 1'b1 |-> !s_axil_bvalid && !s_axil_rvalid);
+
+  default disable iff (!rst_n);
+
+  // Master holds its requests
+  a_aw_held :
+  assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  a_w_held :
+  assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+    s_axil_wdata
+  ) && $stable(
+    s_axil_wstrb
+  ));
+  a_ar_held :
+  assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+
+  // Address and data are taken together
+  a_aw_with_w :
+  assert property (s_axil_awready == s_axil_wready);
+
+  // Responses stay until taken
+  a_b_held :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_r_held :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+    s_axil_rdata
+  ) && $stable(
+    s_axil_rresp
+  ));
+
+  // One transaction at a time, each with one response
+  a_one_write :
+  assert property (aw_fire |-> !write_open);
+  a_one_read :
+  assert property (ar_fire |-> !read_open);
+  a_b_after_write :
+  assert property (s_axil_bvalid |-> write_open);
+  a_r_after_read :
+  assert property (s_axil_rvalid |-> read_open);
+  a_write_answered :
+  assert property (aw_fire |-> ##WRITE_RESPONSE_CYCLES s_axil_bvalid);
+  a_read_answered :
+  assert property (ar_fire |-> ##READ_RESPONSE_CYCLES s_axil_rvalid);
+  a_resp_code :
+  assert property (s_axil_bvalid |-> (s_axil_bresp == 2'b00) || (s_axil_bresp == 2'b10));
+
+  // Table requests go to one unit, after init, and hold until taken or timed out
+  a_one_unit :
+  assert property ($onehot0(host_req_valid));
+  a_unit_after_init :
+  assert property (|host_req_valid |-> init_done);
+  a_unit_held :
+  assert property (host_waiting |=> (|host_req_valid && $stable(
+    host_req_valid
+  ) && $stable(
+    host_req
+  )) || window_timeout);
+
+endmodule
+
+bind sng_regs sng_regs_chk u_sng_regs_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .s_axil_awaddr (s_axil_awaddr),
+  .s_axil_awvalid(s_axil_awvalid),
+  .s_axil_awready(s_axil_awready),
+  .s_axil_wdata  (s_axil_wdata),
+  .s_axil_wstrb  (s_axil_wstrb),
+  .s_axil_wvalid (s_axil_wvalid),
+  .s_axil_wready (s_axil_wready),
+  .s_axil_bresp  (s_axil_bresp),
+  .s_axil_bvalid (s_axil_bvalid),
+  .s_axil_bready (s_axil_bready),
+  .s_axil_araddr (s_axil_araddr),
+  .s_axil_arvalid(s_axil_arvalid),
+  .s_axil_arready(s_axil_arready),
+  .s_axil_rdata  (s_axil_rdata),
+  .s_axil_rresp  (s_axil_rresp),
+  .s_axil_rvalid (s_axil_rvalid),
+  .s_axil_rready (s_axil_rready),
+  .host_req_valid(host_req_valid),
+  .host_req_ready(host_req_ready),
+  .host_req      (host_req),
+  .window_timeout(window_timeout),
+  .init_done     (init_done)
+);

@@ -1,0 +1,314 @@
+// Indirect table command window
+
+module sng_table_window
+  import sng_pkg::*;
+  import sng_regs_pkg::*;
+#(
+  parameter bit SHADOW_EN = 1'b1
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic init_done,
+
+  // Register writes
+  input logic                              cmd_write,
+  input logic                              data_write,
+  input logic [$clog2(TBL_DATA_WORDS)-1:0] data_index,
+  input logic [            REG_DATA_W-1:0] write_data,
+  input logic [            REG_STRB_W-1:0] write_strb,
+
+  // Register reads
+  output tbl_cmd_t                   cmd,
+  output logic     [HOST_DATA_W-1:0] data,
+  output logic                       busy,
+  output logic                       error,
+  output logic                       ignored,
+  output logic                       timeout,
+  output logic                       done,
+
+  // Unit table ports
+  output logic      [HOST_PORTS-1:0] host_req_valid,
+  output host_req_t                  host_req,
+  input  logic      [HOST_PORTS-1:0] host_req_ready,
+  input  logic      [HOST_PORTS-1:0] host_rsp_valid,
+  input  host_rsp_t [HOST_PORTS-1:0] host_rsp,
+
+  // Bank background port
+  output logic                 bg_req_valid,
+  output bg_req_t              bg_req,
+  output logic    [BANK_W-1:0] bg_bank,
+  input  logic                 bg_req_ready,
+  input  logic                 bg_rsp_valid,
+  input  bg_rsp_t              bg_rsp
+);
+
+  localparam int unsigned BG_SETTLE_CYCLES = 8;
+  localparam int unsigned BG_SETTLE_W = $clog2(BG_SETTLE_CYCLES);
+
+  typedef enum logic [2:0] {
+    WINDOW_IDLE,
+    WINDOW_HOST_REQ,
+    WINDOW_HOST_RSP,
+    WINDOW_BG_REQ,
+    WINDOW_BG_RSP,
+    WINDOW_BG_SETTLE
+  } window_state_e;
+
+  typedef struct packed {
+    logic                   legal;
+    logic                   background;
+    logic [HOST_PORT_W-1:0] port;
+  } route_t;
+
+  window_state_e                     state;
+  tbl_cmd_t                          cmd_next;
+  route_t                            route;
+  logic          [  HOST_PORT_W-1:0] port;
+  logic                              accept;
+  logic          [  TBL_TIMER_W-1:0] timer;
+  logic                              timer_expired;
+  logic          [  BG_SETTLE_W-1:0] settle;
+  logic                              host_ready;
+  logic                              host_answer;
+  logic                              bg_answer;
+  host_rsp_t                         host_answer_word;
+  logic          [  HOST_DATA_W-1:0] view_word;
+  logic          [BASKET_VIEW_W-1:0] view;
+  logic          [     BASKET_W-1:0] basket;
+
+  // Route a command to its unit, or refuse it
+  function automatic route_t route_command(input table_e table_sel, input host_op_e op,
+                                           input logic [SLICE_W-1:0] slice,
+                                           input logic [HOST_ADDR_W-1:0] addr);
+    route_t                   result;
+    logic                     read_or_write;
+    logic   [HOST_PORT_W-1:0] slice_port;
+
+    read_or_write = (op == HOST_READ) || (op == HOST_WRITE);
+    slice_port = HOST_PORT_W'(slice);
+    result = '{legal: 1'b0, background: 1'b0, port: '0};
+
+    unique case (table_sel)
+      TBL_SYMBOL: begin
+        result.port = HOST_PORT_W'(HP_LOOKUP) + slice_port;
+        result.legal = (op != HOST_WRITE)
+            && ((op != HOST_READ) || (32'(addr[SYMBOL_BY_ID-1:0]) < SYMBOL_PLACES));
+      end
+      TBL_LEG_CONFIG, TBL_LEG_STATE: begin
+        result.port  = HOST_PORT_W'(HP_LEG) + slice_port;
+        result.legal = read_or_write && (32'(addr) < LEGS_PER_SLICE);
+      end
+      TBL_LIST0, TBL_LIST1: begin
+        result.port = HOST_PORT_W'(HP_FANOUT) + slice_port;
+        result.legal = read_or_write && (32'(addr) < LIST_ROWS)
+            && (SHADOW_EN || (table_sel == TBL_LIST0));
+      end
+      TBL_BASKET: begin
+        result.port  = HOST_PORT_W'(HP_RESOLVER);
+        result.legal = read_or_write && (32'(addr) < BASKETS);
+      end
+      TBL_BASKET_INIT: begin
+        result.background = 1'b1;
+        result.legal = ((op == HOST_READ) && (32'(addr) < BASKETS * BASKET_VIEWS))
+            || ((op == HOST_WRITE) && (32'(addr) < BASKETS));
+      end
+      TBL_SCRUB_LIST0, TBL_SCRUB_LIST1: begin
+        result.port = HOST_PORT_W'(HP_SCRUB);
+        result.legal = read_or_write && (32'(addr) < SCRUB_ENTRIES)
+            && (SHADOW_EN || (table_sel == TBL_SCRUB_LIST0));
+      end
+      TBL_SCRUB_BASKET: begin
+        result.port  = HOST_PORT_W'(HP_SCRUB);
+        result.legal = read_or_write && (32'(addr) < (SHADOW_EN ? SCRUB_BASKET_ROWS : BASKETS));
+      end
+      TBL_INDIRECT: begin
+        result.port  = HOST_PORT_W'(HP_TRACKER);
+        result.legal = read_or_write && (32'(addr) < INDIRECT_ENTRIES);
+      end
+      TBL_CHANNEL: begin
+        result.port  = HOST_PORT_W'(HP_TRACKER);
+        result.legal = read_or_write && (32'(addr) < GCHANNELS);
+      end
+      default: begin
+        result.legal = 1'b0;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // Merge the byte strobes into the command
+  always_comb begin
+    cmd_next = cmd;
+    for (int unsigned byte_index = 0; byte_index < REG_STRB_W; byte_index++) begin
+      if (write_strb[byte_index]) begin
+        cmd_next[byte_index*8+:8] = write_data[byte_index*8+:8];
+      end
+    end
+  end
+
+  assign route = route_command(cmd_next.table_sel, cmd_next.op, cmd_next.slice, cmd_next.addr);
+  assign busy = !init_done || (state != WINDOW_IDLE);
+  assign accept = cmd_write && !busy;
+  assign timer_expired = (timer == TBL_TIMER_W'(TBL_TIMEOUT_CYCLES - 1));
+
+  // Command and data registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd  <= '0;
+      data <= '0;
+      port <= '0;
+    end else begin
+      if (accept) begin
+        cmd  <= cmd_next;
+        port <= route.port;
+      end
+
+      if (data_write && !busy) begin
+        for (int unsigned word = 0; word < TBL_DATA_WORDS; word++) begin
+          for (int unsigned byte_index = 0; byte_index < REG_STRB_W; byte_index++) begin
+            if ((data_index == $bits(data_index)'(word)) && write_strb[byte_index]) begin
+              data[word*REG_DATA_W+byte_index*8+:8] <= write_data[byte_index*8+:8];
+            end
+          end
+        end
+      end else if (host_answer && (cmd.op != HOST_WRITE)) begin
+        data <= host_answer_word.rdata;
+      end else if (bg_answer) begin
+        data <= view_word;
+      end
+    end
+  end
+
+  // Command sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state   <= WINDOW_IDLE;
+      error   <= 1'b0;
+      ignored <= 1'b0;
+      timeout <= 1'b0;
+      done    <= 1'b0;
+      timer   <= '0;
+      settle  <= '0;
+    end else begin
+      done <= 1'b0;
+      if (state != WINDOW_IDLE) begin
+        timer <= timer + 1'b1;
+      end
+
+      if (cmd_write && busy) begin
+        ignored <= 1'b1;
+      end
+
+      unique case (state)
+        WINDOW_IDLE: begin
+          if (accept) begin
+            error   <= !route.legal;
+            ignored <= 1'b0;
+            timeout <= 1'b0;
+            timer   <= '0;
+            done    <= !route.legal;
+            if (route.legal) begin
+              state <= route.background ? WINDOW_BG_REQ : WINDOW_HOST_REQ;
+            end
+          end
+        end
+        WINDOW_HOST_REQ, WINDOW_HOST_RSP: begin
+          if (host_answer) begin
+            error <= host_answer_word.error;
+            done  <= 1'b1;
+            state <= WINDOW_IDLE;
+          end else if (host_ready) begin
+            state <= WINDOW_HOST_RSP;
+          end
+        end
+        WINDOW_BG_REQ, WINDOW_BG_RSP: begin
+          if (bg_answer) begin
+            done  <= 1'b1;
+            state <= WINDOW_IDLE;
+          end else if ((state == WINDOW_BG_REQ) && bg_req_ready) begin
+            settle <= '0;
+            state  <= (cmd.op == HOST_READ) ? WINDOW_BG_RSP : WINDOW_BG_SETTLE;
+          end
+        end
+        // Let a bank answer an init unseen, so that the answer is never taken for a later read
+        WINDOW_BG_SETTLE: begin
+          settle <= settle + 1'b1;
+          if (settle == BG_SETTLE_W'(BG_SETTLE_CYCLES - 1)) begin
+            done  <= 1'b1;
+            state <= WINDOW_IDLE;
+          end
+        end
+        default: begin
+          state <= WINDOW_IDLE;
+        end
+      endcase
+
+      // Withdraw an unanswered request so that a missing unit cannot hang the window
+      if (timer_expired && (state != WINDOW_IDLE) && (state != WINDOW_BG_SETTLE)) begin
+        error   <= 1'b1;
+        timeout <= 1'b1;
+        done    <= 1'b1;
+        state   <= WINDOW_IDLE;
+      end
+    end
+  end
+
+  // Unit ports
+  always_comb begin
+    host_ready = 1'b0;
+    host_answer = 1'b0;
+    host_answer_word = '0;
+    for (int unsigned index = 0; index < HOST_PORTS; index++) begin
+      host_req_valid[index] = (state == WINDOW_HOST_REQ) && (port == HOST_PORT_W'(index));
+      if (port == HOST_PORT_W'(index)) begin
+        host_ready = (state == WINDOW_HOST_REQ) && host_req_ready[index];
+        host_answer = ((state == WINDOW_HOST_RSP) || host_ready) && host_rsp_valid[index];
+        host_answer_word = host_rsp[index];
+      end
+    end
+  end
+
+  assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data};
+
+  // Bank background port
+  assign basket = cmd.addr[BASKET_W-1:0];
+  assign view = cmd.addr[BASKET_VIEW_LSB+:BASKET_VIEW_W];
+  assign bg_req_valid = (state == WINDOW_BG_REQ);
+  assign bg_answer = (cmd.op == HOST_READ) && bg_rsp_valid
+      && ((state == WINDOW_BG_RSP) || ((state == WINDOW_BG_REQ) && bg_req_ready));
+  assign bg_bank = basket_bank(basket);
+  assign bg_req = '{
+      op: (cmd.op == HOST_READ) ? BG_READ : BG_INIT,
+      row: basket_row(basket),
+      cash: data[INIT_CASH_LSB+:CASH_W],
+      bad_critical: data[INIT_BAD_CRITICAL_LSB+:CRIT_W],
+      rebuilding: data[INIT_REBUILDING]
+    };
+
+  // Views of a basket row
+  always_comb begin
+    unique case (view)
+      2'd0: view_word = HOST_DATA_W'({bg_rsp.row.nav_bid_carry, bg_rsp.row.nav_bid_sum});
+      2'd1: view_word = HOST_DATA_W'({bg_rsp.row.nav_ask_carry, bg_rsp.row.nav_ask_sum});
+      2'd2: begin
+        view_word = {
+          bg_rsp.row.bad_critical,
+          bg_rsp.row.coverage,
+          bg_rsp.row.etf_scaled_ask,
+          bg_rsp.row.etf_scaled_bid
+        };
+      end
+      default: begin
+        view_word = HOST_DATA_W'({
+          bg_rsp.rebuilding,
+          bg_rsp.touched,
+          bg_rsp.slot_mask,
+          bg_rsp.row.slot_count,
+          bg_rsp.row.etf_raw_ask,
+          bg_rsp.row.etf_raw_bid
+        });
+      end
+    endcase
+  end
+
+endmodule
