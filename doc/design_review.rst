@@ -1,0 +1,172 @@
+Design review
+=============
+
+Before any RTL was written, the architecture was checked against the requirements by working concrete cases through
+it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the latency,
+throughput and buffering budgets. Each fault below is shown by its failing case. The fixes are part of the design and
+of the Sunangelo-INAV specification. A second pass over the revised plan found the six faults listed after the first
+table. A covering test marked planned does not exist yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Channel at C = S = 5. Frame A applies 5 speculatively and commits while its record 6 still waits. Record 6
+       then advances S to 7 but leaves C at 6. Frame A2 applies 7 and is killed, so S returns to 6 and the B copy of
+       6 applies a second time.
+     - high
+     - A record applied after its frame committed sets C = S = s + 1.
+     - Planned: directed sequencer test with this sequence, and the A/B message model.
+   * - R2
+     - An epoch counted as drained once the bank applied its updates, while a trigger still sat in the resolver or a
+       backpressured trigger queue. The verdict message could overtake it, and with slot reuse a trigger of a killed
+       frame could even leave.
+     - high
+     - An update retires only when the resolver has evaluated it and its trigger has left the stream. A verdict
+       message waits for its epoch and every older one.
+     - Planned: top-level test with trigger backpressure and kills, checking that every trigger precedes its tag's
+       single verdict message.
+   * - R3
+     - A corrupt sequence number in a frame with a bad FCS looked like a gap. The hold expired, the gap epoch moved,
+       and after the kill every leg of the channel stayed suspect.
+     - high
+     - A gap is declared only for a record whose frame has committed, and a kill discards it.
+     - Planned: directed test with a corrupt sequence number in a frame with a bad FCS, expecting no gap and no
+       suspect leg.
+   * - R4
+     - A snapshot (sequence 200) waited behind a long walk while 201 to 204 were lost and 205 declared a gap. The old
+       snapshot then took the new epoch and made the leg fresh.
+     - high
+     - Every record carries its channel's gap epoch as a stamp. A snapshot stores its own stamp, and quotes and trades
+       compare theirs.
+     - Planned: snapshot delayed behind a 1,024-entry walk across a gap.
+   * - R5
+     - The weight swap rebuilt only the NAV. A halted leg that became critical in the new set left bad-critical at 0,
+       the basket fired, and a later resume drove the count to -1. Coverage and the ETF scale stayed stale as well.
+     - high
+     - Swap and scrub recompute the NAV, coverage, bad-critical count and ETF fields together.
+     - Planned: swap test with a halted leg that becomes critical and a changed creation-unit size, checked against
+       the model.
+   * - R6
+     - The scrubber read a value, its write waited 64 cycles on the background port, a committed tick landed, and the
+       write erased it.
+     - high
+     - Corrections enter the update pipeline as differences against a value read together with the touched flag.
+       Overwritten fields are written only if the basket is still untouched.
+     - Planned: swap in the middle of a burst, and scrubbing under traffic, with exact final values.
+   * - R7
+     - Frame F was killed while the twin's tick on the same ETF leg waited. The twin's walk was queued before F's
+       undo, and the undo overwrote the newer ETF price.
+     - medium
+     - A killed speculation entry leaves the buffer, and a stalled record of its leg proceeds, only once the undo walk
+       is queued.
+     - Planned: kill while the same ETF leg's next tick waits, with the ETF price checked after.
+   * - R8
+     - The A copy on slot X fired and was killed, and its undo re-armed the basket. The good B copy's committed
+       update still found X in the slot mask and was blocked, with no retry.
+     - medium
+     - Committed slots never block. A killed slot blocks only while the basket holds a contribution of it that has
+       not been undone, counted per slot in the bank row.
+     - Planned: corrupt A and good B copy of one sequence number. The B tick triggers exactly once, and the A trigger
+       is followed by a kill message.
+   * - R9
+     - A halt of critical leg L queued behind a 200-cycle walk. A quote on leg M in another slice reached the basket
+       first and fired.
+     - medium
+     - A global trigger inhibit is held while any walk that removes freshness is in flight, until its epoch drains.
+     - Planned: halt of a critical leg behind a long walk while another leg of the basket ticks, expecting no
+       trigger.
+   * - R10
+     - Under saturated uniform traffic one input took the whole shared side-buffer pool (occupancy 33, 1, 1, 1, 1, 1,
+       1, 1). A cycle model gave 72 percent with 32 shared entries and 79 percent even with 256.
+     - high
+     - A per-input cap and a pool sized for saturation: 160 shared entries, cap 64, one reserved entry per input.
+     - Planned: saturated uniform crossbar test at 92 percent or more, with a sizing model in the crossbar
+       testbench.
+   * - R11
+     - Two iSLIP iterations need four priority encoders in series plus masking, about 3.2 to 3.8 ns at the slow
+       corner, against a 3.125 ns cycle.
+     - high
+     - The second iteration may run in the next cycle on the requests the first left unmatched. First-iteration
+       matches transfer at once, so the idle latency stays at 2 cycles.
+     - Planned: crossbar synthesis and timing, a latency test, and a formal matching proof on the pipelined form.
+   * - R12
+     - With every basket firing, 8-deep trigger queues filled and the banks stalled behind a stream of one message a
+       cycle. The hot-leg walk took about 985 cycles.
+     - medium
+     - Trigger queues of 128 entries per resolver lane.
+     - Planned: hot-leg test with every basket firing, all updates done within 560 cycles.
+   * - R13
+     - A one-port leg memory had to serve one read and one write per record plus the scanner, 0.5 + 0.5 + 1/16
+       accesses a cycle.
+     - medium
+     - Leg state words sit in a one-read one-write memory. The slice rate was restated as 0.25 records a cycle per
+       engine at fan-out eight.
+     - Planned: line-rate test with minimum-size frames at fan-out eight, expecting no drop.
+
+The line-rate figures were corrected at the same time. An untagged one-record frame arrives every 10.0 cycles per
+lane.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A killed frame re-armed a basket. The basket had fired and was disarmed, a speculative tick made its
+       condition false and re-armed it, and the frame was killed. The next update fired a second time although the
+       committed state never left the condition.
+     - medium
+     - An arm change made while the basket's slot mask holds speculative slots, or killed slots with a non-zero
+       count, is provisional. It is kept when they all commit and reversed when any is killed.
+     - Planned: resolver test with a killed tick between two true evaluations.
+   * - S2
+     - Verdicts aliased when a lane ran 64 frames behind. The 6-bit tag of frame n + 64 matched frame n, so a verdict
+       on the side path could be taken for the other frame.
+     - high
+     - Frames carry an 8-bit internal number taken when their first record enters the lane record queue. The
+       sequencer does not forward frame n + 64 until frame n has drained.
+     - Planned: lane held 64 frames behind its twin, with kills on both.
+   * - S3
+     - A halt lost in a gap was forgotten at the snapshot. The snapshot rebuilt bid and ask and left the leg marked
+       as trading, so a halted leg counted as fresh.
+     - high
+     - Snapshots carry a halted flag, which sets or clears the leg's halted state.
+     - Planned: gap over a halt, then a snapshot with the flag set, expecting the leg not fresh.
+   * - S4
+     - The price band needs a reference price, and nothing supplied one. The first tick after the open could not be
+       checked.
+     - high
+     - The host loads each leg's reference. Only accepted trades move it, under the same speculation as a price.
+     - Planned: outlier as the first tick after the open, and a killed trade that restores the reference.
+   * - S5
+     - The gap inhibit ended with a suspect leg still counted fresh. The scanner skipped a leg that was in the
+       speculation buffer during its sweep, and the sweep finished without it.
+     - high
+     - During a sweep begun after a gap, a scanner revisits every leg it skipped for the speculation buffer once the
+       entry leaves, and finishes the sweep only then.
+     - Planned: gap while a leg of the channel is held in the speculation buffer, expecting no trigger until its
+       status walk.
+   * - S6
+     - A large, active basket never finished its scrub or swap, because any update during the recompute forces a
+       retry.
+     - medium
+     - Open. The retry rule and its consequence are stated in the specification, and a swap should be run while the
+       market is closed.
+     - Planned: scrub and swap under steady traffic on one basket, checking that the retry is counted.

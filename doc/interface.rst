@@ -1,0 +1,1388 @@
+Sunangelo-INAV interface specification
+======================================
+
+Sunangelo-INAV prices up to 1,024 exchange-traded fund baskets from four 25GbE market-data lanes and issues trade
+triggers before the frame that caused them has ended. Lanes 0 and 1 carry the A and B copies of venue 0, lanes 2 and 3
+those of venue 1. Each record on a lane is checked, sequenced against its twin lane, routed to one of four pricing
+slices by a hash of its instrument ID, and filtered against the leg's price band. An accepted price change walks the
+leg's membership list and updates every basket that holds the leg. Each updated basket is compared with the ETF's own
+quote, and a trigger leaves on the trigger stream when the spread meets the basket's threshold.
+
+Records are forwarded before their frame has been checked to the end. Until its frame's verdict arrives, every change
+a record makes is speculative and is undone if the frame is killed. A trigger made from such a record carries the
+frame's tag, and exactly one commit or kill message follows for that tag.
+
+The block has 1,024 baskets, 2,560 legs in each of four slices, 32,768 list entries per weight set, 8 accumulator
+banks of 128 baskets, 64 channels per venue and 8 speculation slots. Prices are signed 32-bit integers in units of
+1/10,000 dollar, weights are signed 32-bit share counts per creation unit, and basket values are held in 80-bit
+accumulators.
+
+Performance
+-----------
+
+The targets below hold at 320 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Target
+   * - Tick to trigger, idle block
+     - ``m_trig_tvalid`` at most 28 cycles after the beat holding byte 23 of the record is accepted, for the first
+       basket on the leg's list
+   * - Crossbar throughput
+     - at least 92 percent of eight updates a cycle, all inputs backlogged, banks uniform at random
+   * - Hot leg
+     - a leg on all 1,024 baskets finishes its updates within 560 cycles on an otherwise idle block
+   * - Line rate
+     - one-record frames back to back on all four lanes, average fan-out eight, with no frame killed for overflow
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, and one synchronous active-low reset, ``rst_n``. Every input is sampled and every
+output changes on the rising edge of ``clk``. There are no clock domain crossings.
+
+Hold ``rst_n`` low for at least one rising edge. While ``rst_n`` is low no port accepts a transfer: every ``tready``
+and every AXI4-Lite ready is low, every ``tvalid``, ``bvalid`` and ``rvalid`` is low, and ``irq`` is low. Reset
+returns every register to its reset value, clears every counter and interrupt status bit, frees every speculation
+slot, returns every channel to unsynchronized with gap epoch 0, arms both sides of every basket, clears every
+rebuilding flag, selects weight set 0 for every basket and aborts any scrub, swap or table command. Work in flight is
+lost, including triggers not yet sent. No verdict message is sent for a tag that was in flight, so the order-entry side
+must treat a reset as a kill of every provisional trigger.
+
+After ``rst_n`` rises, every unit with memory runs an init sweep. The sweep clears the tables listed below, and
+``STATUS.INIT_DONE`` rises when every sweep has finished, a few thousand cycles later. The register block itself has no sweep,
+so registers can be read and written from the first cycle after reset. Until ``INIT_DONE`` is set, the lanes hold
+``tready`` low, the table window reports busy and ignores commands, and the trigger and NAV streams stay idle.
+
+.. list-table:: Table contents after reset
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Table
+     - After the init sweep
+   * - Symbol table
+     - empty (every valid bit clear)
+   * - Leg configuration
+     - all zero, so every list pointer has count 0
+   * - Leg state
+     - all zero (no price, no reference, gap epoch 0)
+   * - Accumulator rows
+     - all zero
+   * - Basket configuration
+     - all zero, so every basket is disabled
+   * - Scrubber basket table
+     - all zero
+   * - Indirection table
+     - entry ``i`` selects slice ``i mod 4`` (reset value, not swept)
+   * - Membership lists, scrubber lists
+     - not cleared, contents kept
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 320 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s<n>_axis_tdata``
+     - in
+     - 128
+     - lane ``n`` (0 to 3) frame data, first byte in bits 7:0
+   * - ``s<n>_axis_tkeep``
+     - in
+     - 16
+     - byte enables, bit ``i`` for bits ``8i+7:8i``
+   * - ``s<n>_axis_tlast``
+     - in
+     - 1
+     - last beat of the frame
+   * - ``s<n>_axis_tuser``
+     - in
+     - 1
+     - on the last beat, the MAC found the FCS bad
+   * - ``s<n>_axis_tvalid``
+     - in
+     - 1
+     - beat valid
+   * - ``s<n>_axis_tready``
+     - out
+     - 1
+     - beat accepted when high with ``tvalid``
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (``awaddr``, ``awprot``, ``awvalid``, ``awready``, ``wdata``,
+       ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arprot``, ``arvalid``,
+       ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``)
+   * - ``m_trig_tdata``
+     - out
+     - 64
+     - trigger or verdict message (``trig_msg_t``)
+   * - ``m_trig_tvalid``
+     - out
+     - 1
+     - message valid
+   * - ``m_trig_tready``
+     - in
+     - 1
+     - message taken when high with ``tvalid``
+   * - ``m_nav_tdata``
+     - out
+     - 256
+     - NAV message (``nav_msg_t``)
+   * - ``m_nav_tvalid``
+     - out
+     - 1
+     - message valid
+   * - ``m_nav_tready``
+     - in
+     - 1
+     - message taken when high with ``tvalid``
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, active high level
+
+Market-data lanes
+~~~~~~~~~~~~~~~~~
+
+Each lane is an AXI4-Stream slave that carries one Ethernet frame per packet, FCS bytes included. ``tkeep`` must be
+all ones on every beat but the last, and contiguous from bit 0 on the last. A beat transfers when ``tvalid`` and
+``tready`` are both high. Once ``INIT_DONE`` is set, ``tready`` is high in every cycle, so a lane never applies
+backpressure. Frames that the block cannot take are dropped or killed instead. ``tuser`` is read on the last beat
+only. The block does not compute the CRC and relies on the MAC's verdict in ``tuser``.
+
+The output streams
+~~~~~~~~~~~~~~~~~~
+
+The trigger and NAV streams are AXI4-Stream masters without ``tkeep`` or ``tlast``. Once ``tvalid`` is high, it stays
+high and ``tdata`` stays stable until the message is taken. You should keep ``m_trig_tready`` high. The block is
+lossless from the lane record queues onwards, so backpressure on the trigger stream fills the trigger queues, stalls
+the banks and finally kills frames on the lanes for overflow. Backpressure on the NAV stream only slows publishing.
+
+Host port
+~~~~~~~~~
+
+The AXI4-Lite slave takes one write and one read at a time. A write transfers when ``awvalid`` and ``wvalid`` are both
+high. ``awready`` and ``wready`` then rise together in the same cycle, and the response follows in a later cycle.
+A read address is accepted whenever no read is in progress, and read data follows two cycles later.
+Address bits 1:0 and the ``prot`` signals are ignored. Byte strobes are honored on every register. An address that is
+not in the register map returns ``SLVERR`` (a read then returns 0), and every other access returns ``OKAY``. If a read
+and a write to one register are accepted in the same cycle, the read may return the value before or after the write.
+
+Frames
+------
+
+A lane takes Ethernet II frames with at most one 802.1Q tag, IPv4 without options and UDP. The UDP payload is a whole
+number of 32-byte records. A one-record frame is 78 bytes untagged or 82 bytes tagged, FCS included, and is the
+minimum-size frame for line-rate traffic.
+
+The lane filter of each lane passes a frame when all of these hold:
+
+- ``LANE_CTRL.LANE_ENABLE`` is set for the lane.
+- The frame carries no VLAN tag and ``LANE_CTRL.VLAN_REQUIRED`` is clear for the lane, or it carries a tag whose VID
+  equals ``LANE_FILTER.VLAN_ID``.
+- The IPv4 header has no fragment offset and no more-fragments flag (``DF`` may be set).
+- The UDP destination port equals ``LANE_FILTER.UDP_PORT``.
+
+Filter settings are taken at the start of each frame. A change never affects a frame already in progress.
+
+Frame checks
+~~~~~~~~~~~~
+
+A frame can be dropped or killed. A dropped frame is discarded before any of its records leaves the lane. A killed
+frame may already have sent records onwards, and every change they made is undone. A frame is killed at most once and
+as early as the lane knows. The rest of a dropped or killed frame is accepted and discarded up to ``tlast``.
+
+Each frame counts ``FRAME`` once at its end and at most one of the reasons below, the first one found as its bytes
+arrive. Where several are found on the same beat, the one listed first counts. Counter names are the parser counters
+in the register map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Counter
+     - Condition
+     - Action
+   * - ``DROP_RUNT``
+     - frame under 64 bytes (no other reason is counted for it)
+     - dropped
+   * - ``DROP_FILTER``
+     - lane disabled, or VLAN tag missing or with another VID
+     - dropped
+   * - ``DROP_TYPE``
+     - EtherType after the optional tag is not IPv4 (0x0800)
+     - dropped
+   * - ``DROP_IP_HEADER``
+     - IPv4 version not 4, IHL not 5, or header checksum wrong
+     - dropped
+   * - ``DROP_TYPE``
+     - IPv4 protocol not UDP (17)
+     - dropped
+   * - ``DROP_FILTER``
+     - fragment, or UDP destination port not the lane's
+     - dropped
+   * - ``KILL_LENGTH``
+     - UDP length not 8 + 32N, or IPv4 total length not 20 + UDP length
+     - killed (no record has left yet, so only counted)
+   * - ``DROP_EMPTY``
+     - UDP length 8, no records
+     - dropped
+   * - ``KILL_MAXLEN``
+     - the frame grows past ``MAX_FRAME`` bytes
+     - killed when the byte count passes the limit
+   * - ``KILL_OVERFLOW``
+     - a record finds the lane record queue (64 records) full
+     - killed, the record is not queued
+   * - ``KILL_TIMEOUT``
+     - no beat for ``FRAME_TIMEOUT`` cycles inside a frame
+     - killed when the timer expires
+   * - ``KILL_TRUNC``
+     - the frame ends before the IPv4 datagram and 4 FCS bytes
+     - killed at ``tlast``
+   * - ``KILL_LENGTH``
+     - bytes between the IPv4 datagram and the FCS (padding)
+     - killed at ``tlast``
+   * - ``KILL_FCS``
+     - ``tuser`` high on the last beat
+     - killed at ``tlast``
+   * - ``KILL_UDP_CSUM``
+     - UDP checksum non-zero and wrong
+     - killed at ``tlast``
+
+A frame that passes every check commits at ``tlast``. ``RECORD`` counts every record placed in the lane record queue.
+``FRAME_TIMEOUT`` 0 turns the timer off.
+
+Record format
+~~~~~~~~~~~~~
+
+A record is 32 bytes. Multi-byte fields are big-endian and prices are two's complement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 22 54
+
+   * - Offset
+     - Size
+     - Field
+     - Meaning
+   * - 0
+     - 1
+     - type
+     - 1 quote, 2 trade, 3 halt, 4 resume, 5 snapshot, 6 heartbeat
+   * - 1
+     - 1
+     - flags
+     - bit 0 ``HALTED`` (snapshots only), other bits ignored
+   * - 2
+     - 2
+     - channel
+     - channel within the venue, 0 to 63
+   * - 4
+     - 4
+     - sequence
+     - channel sequence number
+   * - 8
+     - 8
+     - instrument
+     - 64-bit instrument ID
+   * - 16
+     - 4
+     - px0
+     - bid (quote, snapshot) or trade price (trade)
+   * - 20
+     - 4
+     - px1
+     - ask (quote, snapshot) or trade size (trade, ignored)
+   * - 24
+     - 8
+     - source time
+     - ignored
+
+The price fields end at byte 23. A record enters the lane record queue as soon as the beat holding its byte 23 is
+accepted, without waiting for bytes 24 to 31. Halt, resume and heartbeat records ignore px0 and px1.
+
+.. list-table:: Record types
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Type
+     - Meaning
+   * - quote
+     - new best bid and ask of the instrument
+   * - trade
+     - a print at px0, which also moves the leg's reference price
+   * - halt
+     - trading in the instrument stopped at the venue
+   * - resume
+     - trading resumed
+   * - snapshot
+     - full state after a gap: bid, ask and the ``HALTED`` flag
+   * - heartbeat
+     - takes a sequence number and carries nothing else
+
+Frame numbers, tags and verdicts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane numbers the frames from which it queues at least one record. A frame takes the next 8-bit number (wrapping,
+0 first after reset) when its first record enters the lane record queue. Frames that queue no record take no number
+and send no verdict. A frame's tag is ``{lane, frame number bits 5:0}``, 8 bits, with the lane in the upper two bits.
+
+Each numbered frame sends one verdict, commit or kill with its reason, on a side path that bypasses the lane record
+queue. The verdict is sent at the frame's end, or as soon as a kill is known, whichever comes first. The sequencer
+therefore learns the verdict even while the frame's records still wait in the queue. Records of a killed frame that
+have not yet left the sequencer are discarded there (``KILLED``). Records of a frame that has committed before they
+reach the sequencer are forwarded as committed.
+
+The sequencer does not forward any record of frame ``n + 64`` of a lane until every piece of work of frame ``n`` has
+drained, so a tag is never in flight twice.
+
+Channels and sequencing
+-----------------------
+
+Each venue has 64 channels. A record whose channel field is 64 or more is dropped (``BAD_CHANNEL``). A record of an
+unknown type consumes its sequence number like a heartbeat, is counted (``BAD_TYPE``) and goes no further. Heartbeats
+consume their sequence number and are counted (``HEARTBEAT``). Every other record that the rules below accept is
+forwarded to a slice (``APPLIED``).
+
+Each channel has a committed next sequence number ``C``, a speculative next number ``S``, an owner (the one
+unverdicted frame that advanced ``S``, if any), a synchronized flag and a 16-bit gap epoch. The record at the head of
+each lane is checked against its channel in every cycle. For a record with sequence number ``s``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Action
+   * - ``s < C``
+     - duplicate of a committed twin, discarded (``DUPLICATE``)
+   * - owned by another frame and ``s >= C``
+     - waits at the lane head until the owner's verdict
+   * - ``s == S``, own frame not yet verdicted
+     - applied speculatively, ``S = s + 1``, owner = this frame
+   * - ``s == S``, own frame committed
+     - applied as committed, ``C = S = s + 1``
+   * - ``s > S``
+     - held up to ``GAP_HOLD`` cycles for the twin lane to fill the gap, then, once its own frame has committed,
+       declared a gap
+
+Sequence numbers compare as unsigned 32-bit integers and do not wrap.
+
+When a frame commits, every channel it owns sets ``C = S``. When it is killed, every channel it owns sets ``S = C``, so
+the twin copy of the same records then applies. Both take effect in one cycle for all channels. A record that waits
+on its twin's owner is released by that owner's verdict, which arrives on the side path whatever the lanes are doing,
+so the two lanes of a venue cannot deadlock on each other.
+
+A gap is declared only for a record whose own frame has committed. While the frame is unverdicted the record waits at
+the lane head, and a kill discards it without a gap. The ``GAP_HOLD`` time counts from the cycle the record reaches the
+head of its lane. A declared gap accepts the record with ``C = S = s + 1``, increments the channel's gap epoch (16-bit,
+wrapping), counts ``GAP`` and sets the gap interrupt.
+
+A channel starts unsynchronized after reset. The first record of an unsynchronized channel, from either lane, waits at
+its lane head for its frame's verdict. If the frame commits, the channel becomes synchronized with ``C = S = s + 1``
+and the record is applied as committed. If the frame is killed, the record is discarded and the channel stays
+unsynchronized. You can also set a channel's state through the channel table.
+
+Speculation slots
+~~~~~~~~~~~~~~~~~
+
+A record forwarded before its frame's verdict needs one of 8 speculation slots, which the sequencer takes for the
+frame at its first such record. If no slot is free, the record waits until a slot frees or its frame's verdict
+arrives. A slot is freed when its frame has a verdict, its records have passed leg state, any undo walks have been
+queued, and everything it caused has drained. Records forwarded after their frame committed need no slot.
+
+Gap epochs and stamps
+~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer stamps every forwarded record with its channel's gap epoch, taken after any gap that the record itself
+declared. Each leg stores the stamp of the last snapshot that rebuilt it. A leg whose stored stamp differs from its
+channel's current gap epoch is suspect and not fresh. A quote or trade whose stamp differs from the leg's stored stamp
+is dropped (``SUSPECT``). A snapshot stores its own stamp, so a snapshot that was sent before a gap leaves the leg
+suspect. In particular, the record that declares a gap is dropped at its leg unless it is a snapshot.
+
+Slice routing
+~~~~~~~~~~~~~
+
+A forwarded record goes to slice ``INDIRECT[slice_hash(id, HASH_SEED)]``. Records of one leg therefore always reach
+the same slice, in the order the sequencer forwarded them. Records of different venues for different slices keep no
+order between them. You place an instrument by computing its slice this way and choosing a free local leg index
+(0 to 2,559) in that slice. Change ``HASH_SEED`` or the indirection table only while no traffic flows, and move the
+affected legs to their new slices before traffic resumes.
+
+Legs
+----
+
+Symbol lookup
+~~~~~~~~~~~~~
+
+Each slice maps a 64-bit instrument ID to its local leg index through a two-way cuckoo hash table. Way ``w`` (0 or 1)
+looks in bucket ``bucket_hash(id, w)``, and each bucket has two slots, so an ID can sit in one of four places. A record
+whose ID is in neither bucket is dropped (``LOOKUP_MISS``). Inserts and deletes through the symbol table never make the
+lookup of another ID miss, and an inserted ID hits from the cycle its command completes.
+
+An insert that finds no free place moves resident IDs to their other bucket, at most 32 moves. If that search fails,
+the insert changes nothing, ends with ``ERROR``, counts ``INSERT_FAIL`` and sets the insert-failure interrupt. Five IDs
+that share both buckets can never all be held, so the fifth insert fails.
+
+Leg state
+~~~~~~~~~
+
+Each leg holds its committed bid, ask, last trade price, reference price, last update time, stored gap stamp and the
+flags has-price, reference-valid, halted, rejected, stale and counted-fresh. Its configuration holds its venue and
+channel, its price band, its staleness limit and one list pointer per weight set.
+
+A leg is fresh when it has a price, its reference is valid, and it is not halted, rejected, suspect or stale. The
+counted-fresh flag records the fresh state that the baskets were last told about. A leg without a price contributes 0
+to its baskets.
+
+A record goes through the checks of its type in the order listed. The first failing check decides. A drop leaves the
+leg unchanged. A rejection leaves the prices unchanged and sets rejected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Record
+     - Checks (counter)
+     - Effect when accepted
+   * - quote
+     - venue and channel (``CHANNEL``, drop), killed slot (``KILLED``, drop), stamp (``SUSPECT``, drop), reference
+       (``NO_REFERENCE``), zero bid or ask (``ZERO``), bid above ask (``CROSSED``), bid or ask band (``BAND``)
+     - bid, ask set, has-price set, rejected and stale cleared, update time set
+   * - trade
+     - venue and channel, killed slot, stamp, reference, zero price, band
+     - last and reference set to px0, stale cleared, update time set
+   * - snapshot
+     - venue and channel, killed slot, reference, zero, crossed, band
+     - bid, ask and halted (from ``HALTED``) set, stored stamp set, has-price set, rejected and stale cleared, update
+       time set
+   * - halt
+     - venue and channel, killed slot
+     - halted set
+   * - resume
+     - venue and channel, killed slot
+     - halted cleared
+
+The venue and channel check compares the record's venue and channel with the leg's configuration. A price ``p`` fails
+the band when ``|p - reference| > band``, computed exactly. A locked quote (bid equal to ask) is accepted. Only an
+accepted trade moves the reference, and it does so under the same speculation as a price (committed with its frame,
+restored on a kill). Quotes and snapshots never move the reference. The host loads the first reference through the leg
+state table, and a leg without one rejects every price.
+
+Staleness
+~~~~~~~~~
+
+A 16-bit time base counts up by one every ``TIME_PRESCALE + 1`` cycles. A leg becomes stale when the time base is
+more than its staleness limit ahead of its update time, computed modulo 2\ :sup:`16`. A limit of 0 turns the check
+off. The staleness scanner of each slice visits the legs in turn, 0 to 2,559, using at least one leg memory cycle in
+16, so a sweep takes about 41,000 cycles on an idle slice. It sets stale (``STALE``) where the limit has passed, and it
+requests a status-only walk wherever a leg's fresh state differs from its counted-fresh flag (because it went stale or
+suspect, or because the host changed its reference). Stale stays set until the next accepted quote, trade or snapshot.
+
+Speculation in leg state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Leg memory holds committed state only. Each slice has a 16-entry speculation buffer holding every leg with an
+uncommitted change, with its slot, its committed and speculative values and status. A record for a leg that is in the
+buffer under another slot stalls the slice until that slot has a verdict. A record under the same slot chains on the
+speculative values. When the slot commits, the entry is written to leg memory. When it is killed, an undo walk of the
+leg is queued with the committed values, and only then does the entry leave the buffer and a stalled record of that
+leg proceed. Every bank therefore sees a leg's undo before the leg's next walk. Records of a killed slot that reach leg
+state later are dropped (``KILLED``). ``UNDO`` counts every undo walk queued.
+
+Walks
+-----
+
+Every record that changes a leg's bid, ask or fresh state becomes one walk of the leg's membership list for the
+active weight set. A walk carries the bid and ask changes (new minus old, 33-bit), the new bid and ask, and a freshness
+change: gain, loss or none, relative to counted-fresh, which the walk then updates. A trade, halt or resume walks only
+if it changes the fresh state.
+
+Membership lists are leg-major and in ascending basket order, two 44-bit entries to a row. An entry holds a basket, a
+signed weight, a critical flag and an ETF flag. A list pointer gives the first row and the entry count. The walk reads
+entries first row first, entry 0 before entry 1, and ignores entry 1 of the last row when the count is odd. A leg may
+appear at most once per basket in one list. Each basket has exactly one ETF entry, on the ETF's own leg, whose weight
+is the creation-unit size (CU, positive).
+
+.. list-table:: What one list entry adds to its basket
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Entry
+     - Effect of a walk with changes ``db``, ``da`` and new prices ``bid``, ``ask``
+   * - weight ``w >= 0``
+     - NAV bid += ``w * db``, NAV ask += ``w * da``
+   * - weight ``w < 0``
+     - NAV bid += ``w * da``, NAV ask += ``w * db`` (a short leg takes the opposite side)
+   * - freshness gain
+     - coverage += ``|w|``, and bad-critical -= 1 if the entry is critical
+   * - freshness loss
+     - coverage -= ``|w|``, and bad-critical += 1 if the entry is critical
+   * - ETF entry
+     - scaled ETF bid = ``CU * bid``, scaled ETF ask = ``CU * ask``, raw ETF bid and ask = ``bid``, ``ask``
+       (overwritten, 64-bit and 32-bit), bad-critical -= 1 on a gain and += 1 on a loss, no coverage
+
+The ETF entry is always critical whatever its flag. An undo walk uses the same list, order and crossbar inputs as the
+walk it reverses, with the changes negated and the committed prices for the ETF entry. A status-only walk carries no
+price change.
+
+Bank ``basket mod 8`` holds a basket, at row ``basket / 8``, so an ascending list rotates across the banks. Updates to
+one basket from different legs meet in its bank in an order that is free. Sums do not depend on it, so the final values
+do not either, but the evaluations in between do.
+
+Accumulators
+~~~~~~~~~~~~
+
+Each basket holds NAV bid and NAV ask (80-bit, wrapping modulo 2\ :sup:`80`), the scaled and raw ETF bid and ask,
+coverage (48-bit, the sum of ``|w|`` over fresh non-ETF entries) and bad-critical (16-bit signed, the number of
+critical entries whose leg is not fresh). When nothing is in flight, every basket satisfies, for the non-ETF entries of
+its active weight set,
+
+- NAV bid = cash + Σ\ :sub:`w≥0` ``w * bid`` + Σ\ :sub:`w<0` ``w * ask``
+- NAV ask = cash + Σ\ :sub:`w≥0` ``w * ask`` + Σ\ :sub:`w<0` ``w * bid``
+
+with the committed leg prices, modulo 2\ :sup:`80`. The NAV values are read as signed 80-bit numbers and are exact
+whenever the true value fits that range. A frame killed for any reason leaves every leg and every one of these fields
+bit-identical to its state before the frame.
+
+Resolver
+--------
+
+The resolver evaluates a basket after every update that reaches it. With the NAV values read as signed 80-bit
+numbers and all arithmetic exact:
+
+- buy ETF holds when ``nav_bid - CU * etf_ask >= buy_threshold``
+- sell ETF holds when ``CU * etf_bid - nav_ask >= sell_threshold``
+
+A side fires when its condition holds, ``CTRL.TRIGGER_ENABLE`` is set, the basket is enabled and not rebuilding, its
+coverage is at least its coverage threshold, its bad-critical count is 0, the trigger inhibit is off, the purity rule
+allows it and the side is armed. If both sides fire in one evaluation, the buy trigger comes first. A buy trigger
+carries the raw ETF ask as its price and a sell trigger the raw ETF bid. The trigger carries the tag of the update's
+frame.
+
+Arming is kept per basket and side. Both sides are armed after reset. Firing disarms the side. An evaluation that
+finds the condition false re-arms it. An evaluation that is inhibited or blocked by the purity rule changes nothing,
+and neither does one whose condition holds but whose other gates are shut. Undo, status-only and scrubber updates
+never fire, but they do re-arm. No trigger is made for an update whose slot has been killed by the time it is
+evaluated, and such an update changes no arming.
+
+An arm change made by an evaluation whose basket slot mask holds speculative slots, or killed slots with a non-zero
+count, is provisional on those slots. It is kept when they all commit and reversed when any of them is killed. For
+example, a trigger fired from a killed A copy is followed by a kill message, and its side is armed again for the good
+B copy.
+
+Trigger purity
+~~~~~~~~~~~~~~
+
+Each basket keeps an 8-bit mask of the slots that have contributed to it. Speculative and undo updates set their slot's
+bit, and a slot's bit is cleared in every basket when the slot is freed. The bank also counts, per basket and slot,
+the legs whose speculative walk has reached the basket and whose undo has not. An update may fire only if no other
+slot in the mask is still speculative, and no killed slot in the mask has a non-zero count. Committed slots never
+block. A blocked evaluation is not retried, and the next update of the basket evaluates again. ``BLOCKED`` counts every
+side that would have fired but for the purity rule or the trigger inhibit.
+
+Trigger inhibit
+~~~~~~~~~~~~~~~
+
+A leg's loss of freshness reaches a basket only when its walk does, so a global trigger inhibit is held while such a
+change is on its way. It is raised by every walk request that removes a leg's freshness, until everything requested
+up to then has drained. It is also raised by a declared gap, until every slice's scanner has finished a sweep begun
+after the gap. During that sweep a scanner does not skip a leg that is in the speculation buffer. It revisits the leg
+after the entry leaves and finishes the sweep only then. Expect no trigger for one full sweep after a gap.
+
+Drain epochs
+~~~~~~~~~~~~
+
+Work is grouped into four drain epochs. The current epoch advances every 32 cycles when the next one is empty. Every
+record, walk and update carries the epoch that was current when it was made, and undo and status-only walks take the
+epoch current when they are requested. An update retires when the resolver has evaluated it and any trigger it made
+has left the trigger stream. An epoch has drained when it is not current and no record, walk, update or trigger of it
+remains anywhere in the block. Verdict messages, slot release, tag reuse, the scrubber and the inhibit wait on drained
+epochs.
+
+Trigger stream
+~~~~~~~~~~~~~~
+
+Each message is one 64-bit ``trig_msg_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:62
+     - kind
+     - 0 trigger, 1 commit, 2 kill
+   * - 61:54
+     - tag
+     - bits 61:60 lane, bits 59:54 frame number bits 5:0
+   * - 53:44
+     - basket
+     - basket number (0 in a verdict message)
+   * - 43
+     - side
+     - 0 buy ETF, 1 sell ETF (0 in a verdict message)
+   * - 42:32
+     - reserved
+     - 0
+   * - 31:0
+     - price
+     - ETF limit price, signed (0 in a verdict message)
+
+Every trigger is provisional until its tag's verdict message. Exactly one verdict message, commit or kill, is sent for
+each tag that appeared on at least one trigger, and it follows the last trigger with that tag. It is sent once the
+frame has its verdict and all work of the frame has drained. No verdict message is sent for a tag without a trigger. A
+tag's verdict message precedes every trigger of the tag's next use. Triggers of different baskets keep no order
+between them. Triggers of one basket leave in the order of the evaluations that made them. ``TRIGGER``, ``COMMIT`` and
+``KILL`` count the messages of each kind as they leave.
+
+Scrubber and weight swap
+------------------------
+
+When ``CTRL.SCRUB_ENABLE`` is set, the scrubber checks the baskets in ascending order, 0 to 1,023, in repeated passes,
+leaving ``SCRUB_INTERVAL`` idle cycles between two baskets. For one basket it waits until everything in flight has
+drained, clears the basket's touched flag, reads the committed prices and counted-fresh flags of its legs from the
+slices, and recomputes every field from its own basket-major list and cash. The recompute uses the invariant above
+for NAV, counted-fresh for coverage and bad-critical, and the ETF entry's leg for the ETF fields. It then waits for a
+second drain and compares.
+
+If the basket was touched meanwhile, has a non-zero slot mask, or one of its legs was in a speculation buffer, the
+check is abandoned (``RETRY``) and the basket is checked again on the next pass. A match counts ``PASS``. A mismatch is
+corrected, counts ``CORRECT`` and sets the scrub-correction interrupt. A correction enters the bank's update pipeline.
+Accumulated fields are corrected by the difference against the value read, and the ETF fields are written only if the
+basket is still untouched, so a correction never erases an update that arrived meanwhile.
+
+Writing 1 to ``CTRL.SWAP_START`` starts the end-of-day weight swap. The swap takes the baskets in ascending order. For
+each it sets rebuilding, switches the basket to the other weight set, recomputes every field from the new set and that
+set's cash as above, corrects the row and clears rebuilding. A rebuilding basket never fires. While a swap runs the
+fan-out engines walk both lists of each leg and keep the entries whose basket is on that list's set, and scrub passes
+pause. A basket whose recompute is spoiled by an update is retried at once. When every basket is done, ``SWAP`` counts,
+the swap-done interrupt is set and ``STATUS.SWAP_ACTIVE`` clears. A ``SWAP_START`` written during a swap is ignored.
+
+Any update to a basket during its recompute forces a retry. A large basket whose legs tick faster than one recompute
+takes can therefore never finish its check. A swap reaching such a basket stays on it, and the basket stays rebuilding
+with its triggers off, for as long as that traffic lasts. Scrubbing stays useful on quiet baskets, and you should
+start a swap only when the market is closed.
+
+In a build without shadow lists the swap, weight set 1 and its tables are not built. ``BUILD.SHADOW`` then reads 0,
+``SWAP_START`` has no effect, and commands to ``LIST1`` and ``SCRUB_LIST1`` end with ``ERROR``.
+
+NAV publisher
+-------------
+
+When ``CTRL.PUBLISH_ENABLE`` is set, the publisher reads the baskets in ascending order, 0 to 1,023 and round again,
+and sends one ``nav_msg_t`` per basket on the NAV stream, starting at most one message every ``PUBLISH_INTERVAL``
+cycles (0 means as fast as the stream takes them). Values include speculative contributions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 255:250
+     - reserved
+     - 0
+   * - 249:240
+     - basket
+     - basket number
+   * - 239:224
+     - flags
+     - bit 224 critical legs all fresh (bad-critical is 0), bit 225 rebuilding, bit 226 speculative (slot mask
+       non-zero), other bits 0
+   * - 223:176
+     - coverage
+     - fresh-weight coverage
+   * - 175:160
+     - reserved
+     - 0
+   * - 159:80
+     - nav_bid
+     - NAV bid, 80-bit two's complement
+   * - 79:0
+     - nav_ask
+     - NAV ask, 80-bit two's complement
+
+In a build without the publisher ``BUILD.NAV_PUB`` reads 0, ``m_nav_tvalid`` stays low and ``PUBLISH_ENABLE`` has no
+effect.
+
+Registers
+---------
+
+Registers are 32 bits wide, at 4-byte offsets. Unlisted bits read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x534E4701
+     - block identifier and version
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - 0 ``NAV_PUB``, 1 ``SHADOW``
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``INIT_DONE``, 1 ``SWAP_ACTIVE``
+   * - 0x000C
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``TRIGGER_ENABLE``, 1 ``SCRUB_ENABLE``, 2 ``PUBLISH_ENABLE``, 8 ``SWAP_START`` (write 1 to start, reads 0)
+   * - 0x0010
+     - ``LANE_CTRL``
+     - RW
+     - 0
+     - 3:0 ``LANE_ENABLE``, 11:8 ``VLAN_REQUIRED``, bit ``n`` for lane ``n``
+   * - 0x0014
+     - ``MAX_FRAME``
+     - RW
+     - 1522
+     - 15:0 largest frame in bytes, FCS included
+   * - 0x0018
+     - ``FRAME_TIMEOUT``
+     - RW
+     - 1024
+     - 15:0 cycles without a beat inside a frame before a kill, 0 off
+   * - 0x001C
+     - ``GAP_HOLD``
+     - RW
+     - 64
+     - 15:0 cycles a gap waits for the twin lane
+   * - 0x0020 + 4n
+     - ``LANE_FILTER<n>``
+     - RW
+     - 0
+     - 15:0 ``UDP_PORT``, 27:16 ``VLAN_ID`` of lane ``n``
+   * - 0x0030
+     - ``HASH_SEED_LO``
+     - RW
+     - 0
+     - slice hash seed bits 31:0
+   * - 0x0034
+     - ``HASH_SEED_HI``
+     - RW
+     - 0
+     - slice hash seed bits 63:32
+   * - 0x0038
+     - ``TIME_PRESCALE``
+     - RW
+     - 319
+     - 15:0 cycles per time-base tick, minus one (1 us at 320 MHz)
+   * - 0x003C
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 0
+     - 15:0 idle cycles between two basket checks
+   * - 0x0040
+     - ``PUBLISH_INTERVAL``
+     - RW
+     - 0
+     - 15:0 cycles between two NAV messages
+   * - 0x0050
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt sources, set by events
+   * - 0x0054
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per source
+   * - 0x0058
+     - ``IRQ_PENDING``
+     - RO
+     - 0
+     - ``IRQ_STATUS`` and ``IRQ_ENABLE``
+   * - 0x0060
+     - ``COUNTER_CLEAR``
+     - WO
+     - 0
+     - 0 ``ALL``, write 1 to clear every counter
+   * - 0x0080
+     - ``TBL_CMD``
+     - RW
+     - 0
+     - 15:0 ``ADDR``, 19:16 ``TABLE``, 21:20 ``OP``, 25:24 ``SLICE``, a write starts the command
+   * - 0x0084
+     - ``TBL_STATUS``
+     - RO
+     - 0x1
+     - 0 ``BUSY``, 1 ``ERROR``, 2 ``IGNORED``, 3 ``TIMEOUT``
+   * - 0x0090 + 4k
+     - ``TBL_DATA<k>``
+     - RW
+     - 0
+     - table word bits ``32k+31:32k``, ``k`` 0 to 5
+   * - 0x1000
+     - counters
+     - RW
+     - 0
+     - event counters, see below
+
+Interrupts
+~~~~~~~~~~
+
+An event sets its ``IRQ_STATUS`` bit whatever ``IRQ_ENABLE`` holds. Writing 1 to a status bit clears it. If an event
+and the clear meet in one cycle, the bit stays set. ``irq`` is high while any bit of ``IRQ_PENDING`` is set, one cycle
+after the bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``GAP``
+     - a gap declared on any channel
+   * - 1
+     - ``SCRUB_CORRECT``
+     - a scrubber correction
+   * - 2
+     - ``SWAP_DONE``
+     - the end of a weight swap
+   * - 3
+     - ``INSERT_FAIL``
+     - a failed symbol insert in any slice
+   * - 4
+     - ``FRAME_KILL``
+     - a frame killed on any lane, for any reason
+   * - 5
+     - ``TABLE_DONE``
+     - the end of a table command
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and wraps. Writing any value to a counter clears it, and ``COUNTER_CLEAR.ALL`` clears them
+all. An event that meets a clear in the same cycle is counted after the clear, so the counter reads 1. The counter of
+event ``e`` of group instance ``i`` is at ``base + i * stride + 4 * e``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 12 64
+
+   * - Group
+     - Base
+     - Stride
+     - Events, ``e`` from 0
+   * - parser, per lane
+     - 0x1000
+     - 0x40
+     - ``FRAME``, ``RECORD``, ``DROP_TYPE``, ``DROP_FILTER``, ``DROP_IP_HEADER``, ``DROP_RUNT``, ``DROP_EMPTY``,
+       ``KILL_LENGTH``, ``KILL_TRUNC``, ``KILL_MAXLEN``, ``KILL_UDP_CSUM``, ``KILL_FCS``, ``KILL_TIMEOUT``,
+       ``KILL_OVERFLOW``
+   * - sequencer, per lane
+     - 0x1100
+     - 0x20
+     - ``APPLIED``, ``DUPLICATE``, ``KILLED``, ``BAD_CHANNEL``, ``BAD_TYPE``, ``HEARTBEAT``, ``GAP``
+   * - slice, per slice
+     - 0x1200
+     - 0x40
+     - ``LOOKUP_MISS``, ``INSERT_FAIL``, ``CHANNEL``, ``SUSPECT``, ``ZERO``, ``CROSSED``, ``BAND``,
+       ``NO_REFERENCE``, ``KILLED``, ``STALE``, ``UNDO``
+   * - output
+     - 0x1300
+     - 
+     - ``TRIGGER``, ``COMMIT``, ``KILL``, ``BLOCKED``
+   * - scrubber
+     - 0x1380
+     - 
+     - ``PASS``, ``CORRECT``, ``RETRY``, ``SWAP``
+
+A sequencer event counts on the lane that the record came from. Addresses between the counters of a group return
+``SLVERR``.
+
+Table window
+~~~~~~~~~~~~
+
+Tables are reached through one command window. To write an entry, write the word into ``TBL_DATA0`` to ``TBL_DATA5``
+and then write ``TBL_CMD``. To read one, write ``TBL_CMD`` and read ``TBL_DATA`` once ``BUSY`` has cleared. A read,
+insert or delete loads ``TBL_DATA`` with the response word, and a write leaves it unchanged. Word bits that a table
+does not define must be written as 0 and read as 0.
+
+``BUSY`` is set from the ``TBL_CMD`` write until the command completes, and also while ``INIT_DONE`` is clear. A
+``TBL_CMD`` write while busy is ignored and sets ``IGNORED``, and ``TBL_DATA`` writes while busy are ignored too. Each
+accepted command clears ``ERROR``, ``IGNORED`` and ``TIMEOUT``. ``ERROR`` is set when the table refuses the command,
+when the table code or the operation is not listed below, or when the address is past the end of the table, and in
+the last three cases no table is touched. A command that gets no answer within 4,096 cycles ends with ``TIMEOUT`` and
+``ERROR``. ``SLICE`` selects the slice for the per-slice tables and is ignored by the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 16 30 28
+
+   * - Table
+     - Code
+     - Unit
+     - Address
+     - Operations
+   * - ``SYMBOL``
+     - 0
+     - symbol lookup
+     - see the symbol table
+     - read (0), insert (2), delete (3)
+   * - ``LEG_CONFIG``
+     - 1
+     - leg state
+     - leg, below 2,560
+     - read (0), write (1)
+   * - ``LEG_STATE``
+     - 2
+     - leg state
+     - leg, below 2,560
+     - read, write
+   * - ``LIST0``
+     - 3
+     - fan-out
+     - row, below 5,120
+     - read, write
+   * - ``LIST1``
+     - 4
+     - fan-out
+     - row, below 5,120
+     - read, write
+   * - ``BASKET``
+     - 5
+     - resolver
+     - basket
+     - read, write
+   * - ``BASKET_INIT``
+     - 6
+     - bank
+     - 9:0 basket, 11:10 view (read only)
+     - read, write (init)
+   * - ``SCRUB_LIST0``
+     - 7
+     - scrubber
+     - entry, below 32,768
+     - read, write
+   * - ``SCRUB_LIST1``
+     - 8
+     - scrubber
+     - entry, below 32,768
+     - read, write
+   * - ``SCRUB_BASKET``
+     - 9
+     - scrubber
+     - 9:0 basket, 10 weight set
+     - read, write
+   * - ``INDIRECT``
+     - 10
+     - sequencer
+     - slice hash, below 256
+     - read, write
+   * - ``CHANNEL``
+     - 11
+     - sequencer
+     - 6 venue, 5:0 channel
+     - read, write
+
+Symbol table
+^^^^^^^^^^^^
+
+For an insert or delete, ``TBL_DATA`` holds the ID in bits 63:0 and, for an insert, the leg index in bits 75:64. A
+read takes an address with bit 15 clear to read one place of the table (bit 11 way, bits 10:1 bucket, bit 0 slot), or
+with bit 15 set to search for the ID in ``TBL_DATA`` bits 63:0. Bits 14:12 must be 0. An insert of an ID that is
+already present moves it to the new leg index. A search or delete of an absent ID ends with ``ERROR``.
+
+.. list-table:: Response word
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 63:0
+     - ID
+   * - 75:64
+     - leg index
+   * - 76
+     - valid
+   * - 88:77
+     - place of the entry (bit 88 way, 87:78 bucket, 77 slot)
+   * - 94:89
+     - moves that an insert made
+   * - 95
+     - the ID was present before the command
+
+Leg configuration
+^^^^^^^^^^^^^^^^^
+
+.. list-table:: ``leg_cfg_t``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 10:0
+     - weight set 0 list, entry count
+   * - 23:11
+     - weight set 0 list, first row
+   * - 34:24
+     - weight set 1 list, entry count
+   * - 47:35
+     - weight set 1 list, first row
+   * - 63:48
+     - staleness limit, in time-base ticks
+   * - 95:64
+     - price band, unsigned
+   * - 101:96
+     - channel
+   * - 102
+     - venue
+
+Write a leg's configuration only while none of its records is in flight. A record sees either the old or the new
+configuration.
+
+Leg state word
+^^^^^^^^^^^^^^
+
+A read returns the committed state. A write with bit 191 clear sets only the reference price and reference-valid. A
+write with bit 191 set writes every field in bits 165:0 as given, and is meant for bringing a leg up before its
+baskets are initialized. A write to a leg that is in the speculation buffer waits until the leg's entry has left it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 31:0
+     - bid
+   * - 63:32
+     - ask
+   * - 95:64
+     - last trade price
+   * - 127:96
+     - reference price
+   * - 143:128
+     - update time
+   * - 159:144
+     - stored gap stamp
+   * - 160
+     - has price
+   * - 161
+     - reference valid
+   * - 162
+     - halted
+   * - 163
+     - rejected
+   * - 164
+     - stale
+   * - 165
+     - counted fresh
+   * - 166
+     - in the speculation buffer (read only)
+   * - 191
+     - write every field (write only)
+
+Membership lists
+^^^^^^^^^^^^^^^^
+
+A row holds entry 0 in bits 43:0 and entry 1 in bits 87:44.
+
+.. list-table:: ``list_entry_t``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 0
+     - ETF entry
+   * - 1
+     - critical
+   * - 33:2
+     - weight, signed (creation-unit size for the ETF entry)
+   * - 43:34
+     - basket
+
+Write only rows that no walk uses, or accept that a walk in progress sees the old or the new row. Rows of the inactive
+weight set are never walked outside a swap.
+
+Basket configuration
+^^^^^^^^^^^^^^^^^^^^
+
+.. list-table:: ``basket_cfg_t``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 47:0
+     - coverage threshold, unsigned
+   * - 111:48
+     - sell threshold, signed
+   * - 175:112
+     - buy threshold, signed
+   * - 176
+     - enable
+
+An evaluation sees either the old or the new configuration.
+
+Basket rows
+^^^^^^^^^^^
+
+A write initializes the basket in address bits 9:0 in its bank: NAV bid and ask are set to the cash, coverage and the
+ETF fields to 0, bad-critical to the given count and rebuilding to the given flag. Do it while the basket's legs hold
+no price, and give bad-critical as the number of critical entries of the basket, the ETF entry included. The request
+goes to bank ``basket mod 8`` through the bank's background port, which serves it in an idle cycle or after at most 64
+cycles of waiting.
+
+.. list-table:: Write word
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 63:0
+     - cash, signed
+   * - 79:64
+     - bad-critical count, signed
+   * - 80
+     - rebuilding
+
+A read returns one of four views of the row, chosen by address bits 11:10. The NAV values are held in carry-save form.
+The value is ``sum + carry`` modulo 2\ :sup:`80`. A read does not change the touched flag.
+
+.. list-table:: Read views
+   :header-rows: 1
+   :widths: 10 90
+
+   * - View
+     - Fields
+   * - 0
+     - 79:0 NAV bid sum, 159:80 NAV bid carry
+   * - 1
+     - 79:0 NAV ask sum, 159:80 NAV ask carry
+   * - 2
+     - 63:0 scaled ETF bid, 127:64 scaled ETF ask, 175:128 coverage, 191:176 bad-critical
+   * - 3
+     - 31:0 raw ETF bid, 63:32 raw ETF ask, 111:64 slot counts (slot ``s`` in bits ``64+6s+5:64+6s``), 119:112 slot
+       mask, 120 touched, 121 rebuilding
+
+Scrubber tables
+^^^^^^^^^^^^^^^
+
+Each weight set has a basket-major list of 32,768 entries and, per basket, its cash and the place of its entries.
+
+.. list-table:: ``scrub_entry_t``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 0
+     - ETF entry
+   * - 1
+     - critical
+   * - 33:2
+     - weight, signed
+   * - 45:34
+     - local leg index
+   * - 47:46
+     - slice
+
+.. list-table:: ``scrub_basket_t``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 13:0
+     - entry count
+   * - 28:14
+     - first entry
+   * - 92:29
+     - cash, signed
+
+Load both before you set ``SCRUB_ENABLE``. The scrubber corrects a basket to what these tables say.
+
+Indirection and channels
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+An indirection entry holds the slice in bits 1:0.
+
+.. list-table:: Channel word
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 31:0
+     - committed next sequence ``C``
+   * - 63:32
+     - speculative next sequence ``S`` (read only)
+   * - 79:64
+     - gap epoch (read only)
+   * - 80
+     - synchronized
+   * - 81
+     - owned by an unverdicted frame (read only)
+
+A write sets ``C`` and ``S`` to bits 31:0 and the synchronized flag to bit 80. A write to an owned channel ends with
+``ERROR`` and changes nothing. Clearing synchronized makes the channel take its next record as described under
+channels.
+
+Bringing the block up
+---------------------
+
+1. Release reset and wait for ``STATUS.INIT_DONE``.
+2. Write the configuration registers, with the lanes still disabled.
+3. Write the indirection table if you do not use the reset mapping.
+4. For each instrument, insert its ID in its slice's symbol table and write its leg configuration and leg state
+   (reference price, reference valid).
+5. Write the membership lists, the basket configuration and, for every basket, its row (cash and bad-critical).
+6. Write the scrubber tables.
+7. Set ``LANE_ENABLE``, then ``TRIGGER_ENABLE``, ``SCRUB_ENABLE`` and ``PUBLISH_ENABLE`` as needed.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Meeting
+     - Outcome
+   * - A and B copies of one sequence number at the two lane heads in one cycle
+     - exactly one is applied, the other is a duplicate or waits on it, and which one goes first is free
+   * - two records of one leg
+     - applied in the order the sequencer forwarded them
+   * - records of different venues in one slice
+     - order free
+   * - a record and the undo of the same leg
+     - the undo reaches every bank before the record's walk
+   * - updates of one basket from different legs
+     - order free, final values exact
+   * - two speculative frames that need the last free slot
+     - order free, the other waits
+   * - host write and a record on one leg, list row or basket configuration
+     - the record sees the old or the new entry
+   * - leg state write and a speculative change of that leg
+     - the write waits until the change is committed or undone
+   * - channel write and an unverdicted owner
+     - the write ends with ``ERROR``
+   * - symbol insert or delete and a lookup
+     - the lookup of every other ID hits, the looked-up ID as before or after the command
+   * - basket row read and an update of that basket
+     - the value before or after the update
+   * - basket init and an update of that basket
+     - order free, so initialize baskets only while their legs hold no price
+   * - scrubber recompute and an update of that basket
+     - the recompute is abandoned and retried
+   * - counter event and clear in one cycle
+     - counter reads 1
+   * - interrupt event and its write-one-to-clear in one cycle
+     - bit stays set
+   * - ``TBL_CMD`` write while busy
+     - ignored, ``IGNORED`` set
+   * - register read and write in one cycle on one address
+     - the read returns the old or the new value
+
+Hash functions
+--------------
+
+Each hash output bit is the parity (XOR of all bits) of the 64-bit input ANDed with one mask:
+
+- ``bucket_hash(id, w)`` bit ``i`` (0 to 9) is ``parity(id & M[10w + i])``.
+- ``slice_hash(id, seed)`` bit ``i`` (0 to 7) is ``parity((id ^ seed) & M[20 + i])``.
+
+The bucket hashes do not use the seed.
+
+.. list-table:: Masks ``M[k]``
+   :header-rows: 1
+   :widths: 10 40 10 40
+
+   * - k
+     - Mask
+     - k
+     - Mask
+   * - 0
+     - 0x16fb68039b8b425a
+     - 14
+     - 0x8c15160f794d6908
+   * - 1
+     - 0xf450609e890f6f48
+     - 15
+     - 0x41301459cac816ea
+   * - 2
+     - 0x4a3d391c1852180f
+     - 16
+     - 0x2b5bf36d3aa28a1e
+   * - 3
+     - 0x630c5b09ffdde052
+     - 17
+     - 0x12bd1df17c540fdf
+   * - 4
+     - 0x4b38a5a68e7a84d2
+     - 18
+     - 0x1fc2f20f3f66b062
+   * - 5
+     - 0x9048a33f39f5dc3a
+     - 19
+     - 0xf790e520b92a8dae
+   * - 6
+     - 0x9b0046545a8c9e96
+     - 20
+     - 0xe483703f8c41f01f
+   * - 7
+     - 0x03fa615be475825f
+     - 21
+     - 0x3a3c12ea3bcb15dc
+   * - 8
+     - 0x29c96baf9a5fae06
+     - 22
+     - 0xcbb359f7edafa618
+   * - 9
+     - 0x0630377b8acfaeec
+     - 23
+     - 0x06c0293921643149
+   * - 10
+     - 0x4ef87c1dba566121
+     - 24
+     - 0x40651d7c0aa8b9b9
+   * - 11
+     - 0x3c2df864ff2e055e
+     - 25
+     - 0x11d827977f8e6667
+   * - 12
+     - 0xf78b9d1d2dfe7221
+     - 26
+     - 0x0debcba7329a6925
+   * - 13
+     - 0xbda356c3f932e395
+     - 27
+     - 0xee5112e0a98b4abe
