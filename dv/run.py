@@ -121,7 +121,7 @@ def run_verilator(name, bench, build, seed):
             return 1, log
         finally:
             sys.stdout, sys.stderr = saved
-    args = [str(build / "obj" / "Vtop"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    args = [str(build / "obj" / bench["top"]), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
     with log.open("a") as handle:
         proc = subprocess.run(args, cwd=build, env=env, stdout=handle, stderr=subprocess.STDOUT,
                               timeout=bench.get("timeout_s", 600))
