@@ -188,7 +188,8 @@ and a write to one register are accepted in the same cycle, the read may return 
 Frames
 ------
 
-A lane takes Ethernet II frames with at most one 802.1Q tag, IPv4 without options and UDP. The UDP payload is a whole
+A lane takes Ethernet II frames with at most one 802.1Q tag, IPv4 with a header of 20 to 60 bytes (options are
+skipped) and UDP. The UDP payload is a whole
 number of 32-byte records. A one-record frame is 78 bytes untagged or 82 bytes tagged, FCS included, and is the
 minimum-size frame for line-rate traffic.
 
@@ -230,7 +231,7 @@ in the register map.
      - EtherType after the optional tag is not IPv4 (0x0800)
      - dropped
    * - ``DROP_IP_HEADER``
-     - IPv4 version not 4, IHL not 5, or header checksum wrong
+     - IPv4 version not 4, IHL under 5, or header checksum wrong
      - dropped
    * - ``DROP_TYPE``
      - IPv4 protocol not UDP (17)
@@ -239,25 +240,22 @@ in the register map.
      - fragment, or UDP destination port not the lane's
      - dropped
    * - ``KILL_LENGTH``
-     - UDP length not 8 + 32N, or IPv4 total length not 20 + UDP length
+     - UDP length not 8 + 32N, or IPv4 total length not 4 x IHL + UDP length
      - killed (no record has left yet, so only counted)
    * - ``DROP_EMPTY``
      - UDP length 8, no records
      - dropped
    * - ``KILL_MAXLEN``
      - the frame grows past ``MAX_FRAME`` bytes
-     - killed when the byte count passes the limit
+     - killed when the byte count passes the limit, and no record is queued from that beat on
    * - ``KILL_OVERFLOW``
-     - a record finds the lane record queue (64 records) full
+     - a record finds the lane record queue full (64 records held at the start of the cycle)
      - killed, the record is not queued
    * - ``KILL_TIMEOUT``
      - no beat for ``FRAME_TIMEOUT`` cycles inside a frame
      - killed when the timer expires
    * - ``KILL_TRUNC``
      - the frame ends before the IPv4 datagram and 4 FCS bytes
-     - killed at ``tlast``
-   * - ``KILL_LENGTH``
-     - bytes between the IPv4 datagram and the FCS (padding)
      - killed at ``tlast``
    * - ``KILL_FCS``
      - ``tuser`` high on the last beat
@@ -266,7 +264,8 @@ in the register map.
      - UDP checksum non-zero and wrong
      - killed at ``tlast``
 
-A frame that passes every check commits at ``tlast``. ``RECORD`` counts every record placed in the lane record queue.
+Bytes between the end of the IPv4 datagram and the FCS are Ethernet padding and are ignored. A frame that passes
+every check commits at ``tlast``. ``RECORD`` counts every record placed in the lane record queue.
 ``FRAME_TIMEOUT`` 0 turns the timer off.
 
 Record format
