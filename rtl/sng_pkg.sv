@@ -163,6 +163,12 @@ package sng_pkg;
     logic [LEG_W-1:0]       leg;
   } leg_rec_t;
 
+  // Gap epoch of a channel, broadcast from the tracker to the slices when a gap is declared
+  typedef struct packed {
+    logic [GCHAN_W-1:0]     channel;
+    logic [GAP_EPOCH_W-1:0] epoch;
+  } gap_note_t;
+
   // Walks
   typedef enum logic [1:0] {
     WALK_TICK   = 2'd0,

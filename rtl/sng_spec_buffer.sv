@@ -1,0 +1,196 @@
+// Leg speculation buffer
+
+module sng_spec_buffer
+  import sng_pkg::*;
+  import sng_leg_state_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input slot_state_e [SLOTS-1:0] slot_state,
+
+    // Record lookup at issue
+    input  logic [ LEG_W-1:0] issue_leg,
+    output logic              issue_hit,
+    output logic              issue_open,
+    output logic [SLOT_W-1:0] issue_slot,
+
+    // Scanner lookup at issue
+    input  logic [ LEG_W-1:0] scan_leg,
+    output logic              scan_hit,
+    output logic [SPEC_W-1:0] scan_index,
+
+    // Lookup in the read stage
+    input  logic [ LEG_W-1:0] stage_leg,
+    output logic              stage_hit,
+    output logic [SPEC_W-1:0] stage_index,
+
+    // Entry read in the read stage
+    input  logic      [SPEC_W-1:0] read_index,
+    output leg_word_t              read_word,
+    output logic                   read_walked,
+    output logic      [SLOT_W-1:0] read_slot,
+    output logic      [ TAG_W-1:0] read_tag,
+
+    // Resolution of committed and killed entries
+    output logic              resolve_valid,
+    output logic [SPEC_W-1:0] resolve_index,
+    output logic [ LEG_W-1:0] resolve_leg,
+    output logic              resolve_kill,
+    input  logic              resolve_issue,
+
+    // Allocate or update from the write stage
+    input logic                    write_valid,
+    input logic                    write_alloc,
+    input logic      [ SPEC_W-1:0] write_index,
+    input logic      [  LEG_W-1:0] write_leg,
+    input logic      [ SLOT_W-1:0] write_slot,
+    input logic      [EPOCH_W-1:0] write_epoch,
+    input logic      [  TAG_W-1:0] write_tag,
+    input leg_word_t               write_word,
+    input logic                    write_walked,
+
+    // Leave, undo pending and sweep revisit
+    input logic              free_valid,
+    input logic [SPEC_W-1:0] free_index,
+    input logic              pending_valid,
+    input logic [SPEC_W-1:0] pending_index,
+    input logic              release_valid,
+    input logic [SPEC_W-1:0] release_index,
+    input logic              revisit_valid,
+    input logic [SPEC_W-1:0] revisit_index,
+
+    output logic [SPEC_ENTRIES-1:0] valid_mask,
+    output logic [  SPEC_CNT_W-1:0] count,
+    output logic                    revisit_any,
+    output logic [      EPOCHS-1:0] busy
+);
+
+  logic      [SPEC_ENTRIES-1:0]              valid_q;
+  logic      [SPEC_ENTRIES-1:0]              resolving_q;
+  logic      [SPEC_ENTRIES-1:0]              pending_q;
+  logic      [SPEC_ENTRIES-1:0]              revisit_q;
+  logic      [SPEC_ENTRIES-1:0]              walked_q;
+  logic      [SPEC_ENTRIES-1:0][  LEG_W-1:0] leg_q;
+  logic      [SPEC_ENTRIES-1:0][ SLOT_W-1:0] slot_q;
+  logic      [SPEC_ENTRIES-1:0][EPOCH_W-1:0] epoch_q;
+  logic      [SPEC_ENTRIES-1:0][  TAG_W-1:0] tag_q;
+  leg_word_t                                 word_q      [SPEC_ENTRIES];
+  logic      [SPEC_ENTRIES-1:0]              resolvable;
+
+  assign valid_mask = valid_q;
+
+  // Look up legs
+  always_comb begin
+    issue_hit   = 1'b0;
+    issue_open  = 1'b0;
+    issue_slot  = '0;
+    scan_hit    = 1'b0;
+    scan_index  = '0;
+    stage_hit   = 1'b0;
+    stage_index = '0;
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      if (valid_q[i] && leg_q[i] == issue_leg) begin
+        issue_hit  = 1'b1;
+        issue_open = !resolving_q[i] && !pending_q[i];
+        issue_slot = slot_q[i];
+      end
+      if (valid_q[i] && leg_q[i] == scan_leg) begin
+        scan_hit   = 1'b1;
+        scan_index = SPEC_W'(i);
+      end
+      if (valid_q[i] && leg_q[i] == stage_leg) begin
+        stage_hit   = 1'b1;
+        stage_index = SPEC_W'(i);
+      end
+    end
+  end
+
+  // Read one entry
+  assign read_word   = word_q[read_index];
+  assign read_walked = walked_q[read_index];
+  assign read_slot   = slot_q[read_index];
+  assign read_tag    = tag_q[read_index];
+
+  // Pick the lowest entry whose slot has its verdict
+  always_comb begin
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      resolvable[i] = valid_q[i] && !resolving_q[i] &&
+          (slot_state[slot_q[i]] == SLOT_COMMIT || slot_state[slot_q[i]] == SLOT_KILL);
+    end
+    resolve_valid = 1'b0;
+    resolve_index = '0;
+    for (int i = SPEC_ENTRIES - 1; i >= 0; i--) begin
+      if (resolvable[i]) begin
+        resolve_valid = 1'b1;
+        resolve_index = SPEC_W'(i);
+      end
+    end
+    resolve_leg  = leg_q[resolve_index];
+    resolve_kill = slot_state[slot_q[resolve_index]] == SLOT_KILL;
+  end
+
+  // Count entries and report their epochs. An entry holds its last record's epoch busy until it leaves,
+  // so its slot cannot be freed before the commit is written or the undo walk is queued.
+  always_comb begin
+    count       = '0;
+    busy        = '0;
+    revisit_any = |(revisit_q & valid_q);
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      if (valid_q[i]) begin
+        count            = count + 1'b1;
+        busy[epoch_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Entry control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q     <= '0;
+      resolving_q <= '0;
+      pending_q   <= '0;
+      revisit_q   <= '0;
+    end else begin
+      if (resolve_issue) begin
+        resolving_q[resolve_index] <= 1'b1;
+      end
+      if (revisit_valid) begin
+        revisit_q[revisit_index] <= 1'b1;
+      end
+      if (pending_valid) begin
+        pending_q[pending_index] <= 1'b1;
+        revisit_q[pending_index] <= 1'b0;
+      end
+      if (free_valid) begin
+        valid_q[free_index]   <= 1'b0;
+        revisit_q[free_index] <= 1'b0;
+      end
+      if (release_valid) begin
+        valid_q[release_index] <= 1'b0;
+      end
+      if (write_valid && write_alloc) begin
+        valid_q[write_index]     <= 1'b1;
+        resolving_q[write_index] <= 1'b0;
+        pending_q[write_index]   <= 1'b0;
+        revisit_q[write_index]   <= 1'b0;
+      end
+    end
+  end
+
+  // Entry contents
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      word_q[write_index]  <= write_word;
+      epoch_q[write_index] <= write_epoch;
+      tag_q[write_index]   <= write_tag;
+      if (write_alloc) begin
+        leg_q[write_index]    <= write_leg;
+        slot_q[write_index]   <= write_slot;
+        walked_q[write_index] <= write_walked;
+      end else begin
+        walked_q[write_index] <= walked_q[write_index] || write_walked;
+      end
+    end
+  end
+
+endmodule
