@@ -1,0 +1,667 @@
+"""Leg state with fan-out: directed and random tests against the reference model."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from slice_env import SliceEnv, Watchdog
+from slice_model import (
+    FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_CFG, LEG_WORD, REC_HALT, REC_QUOTE,
+    REC_RESUME, REC_SNAPSHOT, REC_TRADE, SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_LEG_CONFIG,
+    TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, WALK_STATUS, WALK_TICK, WALK_UNDO, LegConfig, Lists, Record,
+    expected_baskets, row_word, walk_updates)
+
+BAND = 200_000
+REF = 1_000_000
+
+
+async def configure(env, legs, lists, references=None, band=BAND, stale_limit=0, venue=0, channel=0):
+    """Write the lists, then every leg's configuration and reference."""
+    env.lists = lists
+    pointers = await env.load_lists()
+    for leg in legs:
+        row, count = pointers.get(leg, (0, 0))
+        cfg = LegConfig(venue=venue, channel=channel, band=band, stale_limit=stale_limit, row0=row,
+                        count0=count)
+        await env.write_config(leg, cfg)
+        reference = REF if references is None else references.get(leg)
+        if reference is not None:
+            rsp = await env.write_reference(leg, reference)
+            assert rsp["error"] == 0
+    env.new_bank()
+    env.dut._log.info("configured %d legs, %d list rows", len(legs), sum((c + 1) // 2 for _, c in pointers.values()))
+
+
+def check_baskets(env):
+    expected = expected_baskets(env.lists, env.model)
+    for basket, want in expected.items():
+        got = env.bank.baskets[basket]
+        assert got == want, f"basket {basket}: got {got}, want {want}"
+    env.dut._log.info("%d baskets match the model", len(expected))
+
+
+async def check_legs(env, legs):
+    for leg in legs:
+        got = await env.read_state(leg)
+        want = env.model.leg(leg)
+        for name in ("bid", "ask", "last", "has_price", "halted", "rejected", "counted_fresh", "gap_epoch"):
+            assert got[name] == getattr(want, name), f"leg {leg} {name}: got {got[name]}, want {getattr(want, name)}"
+        assert got["ref"] == want.ref and got["ref_valid"] == want.ref_valid, f"leg {leg} reference"
+        assert got["in_buffer"] == 0
+    env.dut._log.info("%d legs match the model", len(legs))
+
+
+def walk_matches(got, want):
+    return (got["kind"] == want.kind and got["leg"] == want.leg and got["d_bid"] == want.d_bid
+            and got["d_ask"] == want.d_ask and got["etf_bid"] == want.etf_bid and got["etf_ask"] == want.etf_ask
+            and got["fresh"] == want.fresh)
+
+
+def check_updates(env, walks, start=0):
+    """Every walk's updates leave in list order, entry 2k on port 0 and 2k+1 on port 1."""
+    per_port = [[u for u in env.updates[start:] if u["port"] == p] for p in (0, 1)]
+    cursor = [0, 0]
+    for walk in walks:
+        for port, want in walk_updates(walk, env.lists.entries.get(walk.leg, [])):
+            got = per_port[port][cursor[port]]
+            cursor[port] += 1
+            for name, value in want.items():
+                assert got[name] == value, f"update of basket {want['basket']} {name}: got {got[name]}, want {value}"
+    assert cursor == [len(per_port[0]), len(per_port[1])], "unexpected extra updates"
+
+
+def quote(leg, bid, ask, **kwargs):
+    return Record(leg=leg, rtype=REC_QUOTE, px0=bid, px1=ask, **kwargs)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_tick_latency_and_products(dut):
+    """One quote on an idle slice: latency of both units and exact products, short legs included."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(5, 3, 7)
+    lists.add(5, 9, -11, critical=1)
+    lists.add(5, 12, 2**31 - 1)
+    lists.add(5, 14, -2**31)
+    lists.add(6, 3, 50_000, etf=1)
+    lists.add(6, 9, 100, etf=1)
+    await configure(env, [5, 6], lists)
+
+    record = quote(5, 990_000, 1_010_000)
+    _, walk = env.model.commit(record)
+    env.first_walk_valid = env.first_upd_valid = None
+    env.send(record)
+    await env.settle()
+    accepted = record.accepted_at
+    walk_latency = env.first_walk_valid - accepted
+    upd_latency = env.first_upd_valid - env.walks[0]["cycle"]
+    dut._log.info("record to walk %d cycles, walk to update %d cycles", walk_latency, upd_latency)
+    assert walk_latency <= 3, f"leg state took {walk_latency} cycles"
+    assert upd_latency <= 5, f"fan-out took {upd_latency} cycles"
+    assert walk_matches(env.walks[0], walk) and walk.fresh == FRESH_GAIN
+
+    walks = [walk]
+    for record in (quote(6, 980_000, 1_020_000), quote(5, 995_000, 995_000), quote(5, 1_100_000, 1_100_001)):
+        _, walk = env.model.commit(record)
+        walks.append(walk)
+        env.send(record)
+    await env.settle()
+    assert len(env.walks) == len(walks)
+    for got, want in zip(env.walks, walks):
+        assert walk_matches(got, want), f"walk {got} differs from {want}"
+    check_updates(env, walks)
+    check_baskets(env)
+    await check_legs(env, [5, 6])
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_kill_while_next_tick_waits(dut):
+    """A killed speculative tick of the ETF leg is undone before the leg's waiting tick walks."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    for basket in range(6):
+        lists.add(8, basket, 1000 + basket, etf=1)
+        lists.add(9, basket, 3 + basket, critical=1)
+    await configure(env, [8, 9], lists)
+
+    base = quote(8, 1_000_000, 1_000_100)
+    env.model.commit(base)
+    env.send(base)
+    await env.settle()
+
+    env.set_slot(1, SLOT_SPEC)
+    speculative = quote(8, 1_050_000, 1_050_050, spec=1, slot=1, tag=0x41)
+    waiting = quote(8, 990_000, 990_500)
+    env.send(speculative)
+    env.send(waiting)
+    await env.cycles(40)
+    assert waiting.accepted_at is None, "a tick of another slot passed a speculative entry"
+    state = await env.read_state(8)
+    assert state["in_buffer"] == 1 and state["bid"] == 1_000_000, "committed state changed under speculation"
+
+    env.set_slot(1, SLOT_KILL)
+    await env.settle()
+    kinds = [(w["kind"], w["leg"]) for w in env.walks[1:]]
+    assert kinds == [(WALK_TICK, 8), (WALK_UNDO, 8), (WALK_TICK, 8)], f"walk order {kinds}"
+    undo = env.walks[2]
+    assert undo["d_bid"] == -50_000 and undo["d_ask"] == -49_950
+    assert undo["etf_bid"] == 1_000_000 and undo["etf_ask"] == 1_000_100
+    assert undo["spec"] == 1 and undo["slot"] == 1 and undo["tag"] == 0x41
+    assert waiting.accepted_at >= undo["cycle"] - 1, "the waiting tick was taken before the undo was queued"
+    assert env.event_count("UNDO") == 1
+    env.set_slot(1, SLOT_FREE)
+    env.model.commit(waiting)
+    check_baskets(env)
+    await check_legs(env, [8, 9])
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_chain_within_frame(dut):
+    """Ticks of one frame chain on the speculative value; a killed chain restores prices and reference."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(20, 1, 5)
+    lists.add(20, 2, -3, critical=1)
+    await configure(env, [20], lists)
+
+    env.set_slot(2, SLOT_SPEC)
+    chain = [quote(20, 1_000_000 + 10 * k, 1_000_100 + 10 * k, spec=1, slot=2) for k in range(3)]
+    for record in chain:
+        env.send(record)
+    await env.drain_records()
+    await env.cycles(12)
+    base = env.model.leg(20)
+    for record in chain:
+        base, _, walk = env.model.apply(record, base=base)
+    ticks = env.walks
+    assert [w["d_bid"] for w in ticks] == [1_000_000, 10, 10], f"chained deltas {[w['d_bid'] for w in ticks]}"
+    assert (await env.read_state(20))["in_buffer"] == 1
+    gaps = [b.accepted_at - a.accepted_at for a, b in zip(chain, chain[1:])]
+    dut._log.info("chained records taken %s cycles apart", gaps)
+    assert max(gaps) <= 2, "chained records slower than one every two cycles"
+    env.set_slot(2, SLOT_COMMIT)
+    await env.settle()
+    for record in chain:
+        env.model.commit(record)
+    await check_legs(env, [20])
+    env.set_slot(2, SLOT_FREE)
+
+    env.set_slot(3, SLOT_SPEC)
+    killed = [quote(20, 1_100_000, 1_100_050, spec=1, slot=3),
+              Record(leg=20, rtype=REC_TRADE, px0=1_150_000, px1=100, spec=1, slot=3),
+              quote(20, 1_300_000, 1_300_010, spec=1, slot=3)]
+    for record in killed:
+        env.send(record)
+    await env.drain_records()
+    await env.cycles(10)
+    env.set_slot(3, SLOT_KILL)
+    await env.settle()
+    undo = env.walks[-1]
+    assert undo["kind"] == WALK_UNDO and undo["d_bid"] == 1_000_020 - 1_300_000
+    await check_legs(env, [20])
+    env.set_slot(3, SLOT_FREE)
+    record = quote(20, 1_150_000, 1_150_000)
+    verdict, _ = env.model.commit(record)
+    assert verdict is None
+    env.send(record)
+    await env.settle()
+    await check_legs(env, [20])
+    check_baskets(env)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_short_legs_across_zero(dut):
+    """Short and long legs at the weight limits drive NAV values through zero, exactly."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(30, 40, -2**31, critical=1)
+    lists.add(30, 41, 2**31 - 1)
+    lists.add(31, 40, 2**31 - 1)
+    lists.add(31, 41, -2**31 + 1)
+    await configure(env, [30, 31], lists, references={30: 0, 31: 0}, band=2**32 - 1)
+    prices = [(-2**31 + 1, -2**31 + 2), (-5, -3), (3, 5), (2**31 - 2, 2**31 - 1), (-1, 1), (7, 7)]
+    walks = []
+    for k, (bid, ask) in enumerate(prices):
+        for leg in (30, 31):
+            record = quote(leg, bid if leg == 30 else -ask, ask if leg == 30 else -bid)
+            verdict, walk = env.model.commit(record)
+            assert verdict is None
+            walks.append(walk)
+            env.send(record)
+        await env.settle()
+        nav = [env.bank.baskets[b].nav_bid for b in (40, 41)]
+        dut._log.info("step %d NAV bid %s", k, nav)
+        check_baskets(env)
+    check_updates(env, walks)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_outlier_first_tick(dut):
+    """The first tick after the open is an outlier against the host-loaded reference, then the filter cases."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(50, 7, 10, critical=1)
+    lists.add(51, 7, 20)
+    await configure(env, [50, 51], lists, references={50: REF}, band=50_000)
+
+    cases = [
+        (quote(50, 5_000_000, 5_000_100), "BAND", None),
+        (quote(50, 1_000_100, 1_000_200), None, FRESH_GAIN),
+        (Record(leg=50, rtype=REC_TRADE, px0=3_000_000, px1=5), "BAND", FRESH_LOSS),
+        (quote(50, 1_000_000, 999_999), "CROSSED", None),
+        (quote(50, 0, 1_000_000), "ZERO", None),
+        (quote(50, 1_000_000, 1_000_000), None, FRESH_GAIN),
+        (Record(leg=50, rtype=REC_TRADE, px0=1_040_000, px1=5), None, None),
+        (quote(50, 1_085_000, 1_085_000), None, None),
+        (quote(50, 1_000_000, 1_000_000, channel=3), "CHANNEL", None),
+        (Record(leg=50, rtype=REC_HALT), None, FRESH_LOSS),
+        (Record(leg=50, rtype=REC_RESUME), None, FRESH_GAIN),
+        (quote(51, 1_000_000, 1_000_000), "NO_REFERENCE", None),
+    ]
+    counts = {}
+    for record, verdict, fresh in cases:
+        before = len(env.walks)
+        got_verdict, walk = env.model.commit(record)
+        assert got_verdict == verdict
+        if verdict:
+            counts[verdict] = counts.get(verdict, 0) + 1
+        env.send(record)
+        await env.settle()
+        if fresh is None and (walk is None or walk.fresh == FRESH_SAME):
+            assert len(env.walks) == before + (walk is not None)
+        else:
+            assert env.walks[-1]["fresh"] == fresh, f"{record} gave {env.walks[-1]}"
+        if walk is not None:
+            assert walk_matches(env.walks[-1], walk)
+        if fresh == FRESH_LOSS:
+            assert env.inhibits and env.inhibits[-1][0] >= env.walks[-1]["cycle"] - 3
+    for name, count in counts.items():
+        assert env.event_count(name) == count, f"{name} counted {env.event_count(name)}"
+
+    env.set_slot(5, SLOT_KILL)
+    env.send(quote(50, 1_000_000, 1_000_000, spec=1, slot=5))
+    await env.settle()
+    assert env.event_count("KILLED") == 1
+    check_baskets(env)
+    await check_legs(env, [50, 51])
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_suspect_and_snapshots(dut):
+    """A gap makes legs suspect; an older snapshot leaves them suspect, a halted one keeps them unfresh."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    legs = [60, 61, 62]
+    for leg in legs:
+        lists.add(leg, 30 + leg - 60, 9, critical=1)
+    await configure(env, legs, lists, venue=1, channel=5)
+    for leg in legs:
+        record = quote(leg, REF, REF + 10, venue=1, channel=5)
+        env.model.commit(record)
+        env.send(record)
+    await env.settle()
+
+    # Hold leg 62 in the speculation buffer across the sweep
+    env.set_slot(6, SLOT_SPEC)
+    env.send(quote(62, REF + 20, REF + 30, venue=1, channel=5, spec=1, slot=6))
+    await env.drain_records()
+    env.model.channel_epoch[(1, 5)] = 1
+    await env.pulse_gap(1, 5, 1)
+    dut.sweep_token.value = 1
+    dut.gap_sweep.value = 1
+    start = env.cycle
+    limit = 2560 * 16 + 2000
+    while dut.u_leg.u_scanner.scan_leg.value.to_unsigned() <= 62:
+        await RisingEdge(dut.clk)
+    await env.cycles(64)
+    assert dut.sweep_done.value == 0 or dut.sweep_done_token.value != 1
+    losses = [w for w in env.walks if w["kind"] == WALK_STATUS and w["fresh"] == FRESH_LOSS]
+    assert sorted(w["leg"] for w in losses) == [60, 61], f"status walks {losses}"
+    assert env.inhibits, "loss of freshness raised no inhibit"
+    dut._log.info("scanner passed the legs %d cycles into the sweep", env.cycle - start)
+
+    while dut.u_leg.u_scanner.remaining_q.value.to_unsigned() != 0:
+        await env.cycles(100)
+        assert env.cycle - start < limit, "sweep did not reach its last leg"
+    await env.cycles(40)
+    assert not (dut.sweep_done.value == 1 and dut.sweep_done_token.value == 1), \
+        "sweep finished with a skipped leg still in the buffer"
+    env.set_slot(6, SLOT_COMMIT)
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if dut.sweep_done.value == 1 and dut.sweep_done_token.value == 1:
+            break
+    else:
+        raise Watchdog("sweep did not finish")
+    dut._log.info("sweep done %d cycles after the gap", env.cycle - start)
+    dut.gap_sweep.value = 0
+    await env.settle()
+    env.model.commit(quote(62, REF + 20, REF + 30, venue=1, channel=5, spec=1, slot=6))
+    env.set_slot(6, SLOT_FREE)
+
+    cases = [
+        (quote(60, REF, REF, venue=1, channel=5, stamp=1), "SUSPECT"),
+        (Record(leg=60, rtype=REC_SNAPSHOT, px0=REF, px1=REF + 5, venue=1, channel=5, stamp=0), None),
+        (Record(leg=61, rtype=REC_SNAPSHOT, px0=REF, px1=REF + 5, flags=1, venue=1, channel=5, stamp=1), None),
+        (Record(leg=61, rtype=REC_RESUME, venue=1, channel=5, stamp=1), None),
+        (quote(61, REF + 1, REF + 6, venue=1, channel=5, stamp=1), None),
+    ]
+    for record, verdict in cases:
+        got, _ = env.model.commit(record)
+        assert got == verdict
+        env.send(record)
+    await env.settle()
+    assert env.event_count("SUSPECT") == 1
+    state = await env.read_state(60)
+    assert state["gap_epoch"] == 0 and state["counted_fresh"] == 0, "an older snapshot cleared the suspect state"
+    state = await env.read_state(61)
+    assert state["gap_epoch"] == 1 and state["counted_fresh"] == 1 and state["halted"] == 0
+    check_baskets(env)
+    await check_legs(env, legs)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_scanner_stale(dut):
+    """The scanner marks a leg stale past its limit and a later quote makes it fresh again."""
+    env = SliceEnv(dut)
+    await env.start(prescale=0)
+    lists = Lists()
+    lists.add(40, 100, 4, critical=1)
+    lists.add(41, 100, 6)
+    await configure(env, [40, 41], lists)
+    await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 40,
+                   LegConfig(band=BAND, stale_limit=200, row0=0, count0=1).word())
+    env.model.cfg[40].stale_limit = 200
+    for leg in (40, 41):
+        env.send(quote(leg, REF, REF))
+    await env.settle()
+    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < 40, "setup too slow for the scanner"
+    while dut.u_leg.u_scanner.scan_leg.value.to_unsigned() <= 41:
+        await RisingEdge(dut.clk)
+    await env.settle()
+    status = [w for w in env.walks if w["kind"] == WALK_STATUS]
+    assert [(w["leg"], w["fresh"]) for w in status] == [(40, FRESH_LOSS)], f"status walks {status}"
+    assert env.event_count("STALE") == 1
+    assert (await env.read_state(40))["stale"] == 1
+    assert (await env.read_state(41))["stale"] == 0
+    env.send(quote(40, REF + 1, REF + 1))
+    await env.settle()
+    assert env.walks[-1]["fresh"] == FRESH_GAIN
+    assert env.bank.baskets[100].bad_critical == 0 and env.bank.baskets[100].coverage == 10
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_hot_leg_rate(dut):
+    """A leg in all 1,024 baskets issues its updates two a cycle."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    for basket in range(1024):
+        lists.add(70, basket, basket - 300, critical=basket % 3 == 0)
+    await configure(env, [70], lists)
+    record = quote(70, REF, REF + 5)
+    _, walk = env.model.commit(record)
+    env.send(record)
+    await env.settle()
+    first = min(u["cycle"] for u in env.updates)
+    last = max(u["cycle"] for u in env.updates)
+    total = last - record.accepted_at
+    dut._log.info("1,024 updates: first to last %d cycles, record to last %d cycles", last - first, total)
+    assert len(env.updates) == 1024
+    assert last - first <= 511, f"walk took {last - first} cycles after its first update"
+    assert total <= 512 + 8
+    check_updates(env, [walk])
+    check_baskets(env)
+
+
+async def random_traffic(env, seed, records, legs, kill_rate=0.3, slow_ready=True):
+    """Random records in frames on speculation slots, resolved at random times."""
+    rng = env.rng
+    frames = []
+    free = list(range(8))
+    open_frames = {}
+    resolutions = []
+    kinds = [REC_QUOTE] * 6 + [REC_TRADE, REC_HALT, REC_RESUME, REC_SNAPSHOT]
+    if slow_ready:
+        env.ready_probability = [0.6, 0.8]
+
+    def make(leg, spec, slot):
+        kind = rng.choice(kinds)
+        mid = REF + rng.randint(-BAND - 20_000, BAND + 20_000)
+        spread = rng.choice([0, 1, 50, 300, -10])
+        if rng.random() < 0.03:
+            mid = 0
+        return Record(leg=leg, rtype=kind, px0=mid, px1=mid + spread if kind != REC_TRADE else 100,
+                      flags=rng.random() < 0.2, spec=spec, slot=slot, tag=rng.randrange(256),
+                      epoch=rng.randrange(4))
+
+    def releasable(slot):
+        leg = env.dut.u_leg
+        valid = leg.u_buffer.valid_q.value.to_unsigned()
+        text = str(leg.u_buffer.slot_q.value)
+        slots = int("".join(c if c in "01" else "0" for c in text), 2)
+        for i in range(16):
+            if valid >> i & 1 and (slots >> (3 * i)) & 7 == slot:
+                return False
+        for stage in ("s1", "s2"):
+            if getattr(leg, f"{stage}_valid_q").value == 1:
+                order = getattr(leg, f"{stage}_order_q").value.to_unsigned()
+                if order >> 13 & 1 and (order >> 10) & 7 == slot:
+                    return False
+        return True
+
+    sent = 0
+    while sent < records:
+        await RisingEdge(env.dut.clk)
+        for item in list(resolutions):
+            frame, when = item
+            if env.cycle >= when:
+                env.set_slot(frame["slot"], SLOT_KILL if frame["kill"] else SLOT_COMMIT)
+                frame["resolved"] = True
+                resolutions.remove(item)
+        for slot, frame in list(open_frames.items()):
+            if frame["resolved"] and all(r.accepted_at is not None for r in frame["records"]) \
+                    and releasable(slot):
+                env.set_slot(slot, SLOT_FREE)
+                free.append(slot)
+                del open_frames[slot]
+        if len(env.records) > 6:
+            continue
+        if rng.random() < 0.05:
+            env.stall_until = env.cycle + rng.randint(5, 60)
+        spec = rng.random() < 0.7
+        if spec and not free:
+            continue
+        slot = free.pop(rng.randrange(len(free))) if spec else 0
+        frame = dict(slot=slot, spec=spec, kill=spec and rng.random() < kill_rate, resolved=not spec,
+                     records=[])
+        for _ in range(rng.randint(1, 4)):
+            leg = rng.choice(legs) if rng.random() < 0.7 else rng.choice(legs[:3])
+            record = make(leg, int(spec), slot)
+            frame["records"].append(record)
+            env.send(record)
+            sent += 1
+        frames.append(frame)
+        if spec:
+            env.set_slot(slot, SLOT_SPEC)
+            open_frames[slot] = frame
+            resolutions.append((frame, env.cycle + rng.randint(2, 150)))
+    while resolutions or open_frames:
+        await RisingEdge(env.dut.clk)
+        for item in list(resolutions):
+            frame, when = item
+            if env.cycle >= when:
+                env.set_slot(frame["slot"], SLOT_KILL if frame["kill"] else SLOT_COMMIT)
+                frame["resolved"] = True
+                resolutions.remove(item)
+        for slot, frame in list(open_frames.items()):
+            if frame["resolved"] and all(r.accepted_at is not None for r in frame["records"]) \
+                    and releasable(slot):
+                env.set_slot(slot, SLOT_FREE)
+                del open_frames[slot]
+    env.ready_probability = [1.0, 1.0]
+    await env.settle()
+    for frame in frames:
+        if not frame["kill"]:
+            for record in frame["records"]:
+                env.model.commit(record)
+    return frames
+
+
+async def random_setup(env, seed):
+    rng = env.rng
+    lists = Lists()
+    legs = sorted(rng.sample(range(2560), 24))
+    for etf, leg in enumerate(legs[:2]):
+        for basket in range(etf * 32, etf * 32 + 32):
+            lists.add(leg, basket, rng.randint(1, 50_000), etf=1)
+    for leg in legs[2:]:
+        for basket in rng.sample(range(64), rng.randint(1, 12)):
+            weight = rng.choice([rng.randint(-5000, 5000), rng.randint(-2**31, 2**31 - 1)])
+            lists.add(leg, basket, weight, critical=rng.random() < 0.2)
+    references = {leg: REF for leg in legs if leg != legs[-1]}
+    await configure(env, legs, lists, references=references)
+    return legs
+
+
+async def run_random(dut, seed, records):
+    env = SliceEnv(dut, seed=seed)
+    await env.start()
+    legs = await random_setup(env, seed)
+    frames = await random_traffic(env, seed, records, legs)
+    killed = sum(1 for f in frames if f["kill"])
+    dut._log.info("seed %d: %d records (checksum %d) in %d frames, %d killed, %d walks, %d updates, %d undo walks",
+                  seed, records, sum(r.px0 for f in frames for r in f["records"]) % 100003, len(frames), killed, len(env.walks), len(env.updates),
+                  env.event_count("UNDO"))
+    expected = sum(len(env.lists.entries.get(w["leg"], [])) for w in env.walks)
+    assert len(env.updates) == expected, f"{len(env.updates)} updates for walks over {expected} entries"
+    check_baskets(env)
+    await check_legs(env, legs)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_random_kills_seed1(dut):
+    """Random records with kills and backpressure, checked against the model (seed 1)."""
+    await run_random(dut, 1, 600)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_random_kills_seed3(dut):
+    """Random records with kills and backpressure, checked against the model (seed 3)."""
+    await run_random(dut, 3, 600)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reset_mid_traffic(dut):
+    """Reset under traffic, then a host command and a record offered in the first cycle after reset."""
+    env = SliceEnv(dut, seed=7)
+    await env.start()
+    legs = await random_setup(env, 7)
+    task = cocotb.start_soon(random_traffic(env, 7, 200, legs))
+    await env.cycles(300)
+    task.cancel()
+    env.records.clear()
+    dut.rst_n.value = 0
+    await env.cycles(3)
+    for slot in range(8):
+        env.set_slot(slot, SLOT_FREE)
+    dut.rst_n.value = 1
+    dut.rec_data.value = quote(legs[3], REF, REF).word()
+    dut.rec_valid.value = 1
+    dut.leg_req.value = HOST_REQ.pack(op=HOST_READ, table=TBL_LEG_CONFIG, addr=legs[3])
+    dut.leg_req_valid.value = 1
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        if dut.leg_req_ready.value == 1:
+            break
+        assert dut.rec_ready.value == 0, "record taken during the init sweep"
+        waited += 1
+        assert waited < 4000
+    assert dut.leg_init_done.value == 1
+    dut.leg_req_valid.value = 0
+    dut.rec_valid.value = 0
+    dut._log.info("first host command taken %d cycles after reset", waited)
+    while dut.leg_rsp_valid.value == 0:
+        await RisingEdge(dut.clk)
+    rsp = HOST_RSP.unpack(dut.leg_rsp.value.to_unsigned())
+    assert rsp["error"] == 0 and rsp["rdata"] == 0, "configuration survived the init sweep"
+    await env.cycles(10)
+
+    env.walks.clear()
+    env.updates.clear()
+    env.model = type(env.model)()
+    env.lists = Lists()
+    env.rng.seed(8)
+    legs = await random_setup(env, 8)
+    await random_traffic(env, 8, 150, legs)
+    check_baskets(env)
+    await check_legs(env, legs)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_host_windows(dut):
+    """Table reads and writes, refused commands, the scrubber view and a weight swap filter."""
+    env = SliceEnv(dut)
+    await env.start()
+    cfg = LegConfig(venue=1, channel=9, band=1234, stale_limit=77, row0=5, count0=3, row1=9, count1=2)
+    await env.write_config(2559, cfg)
+    rsp = await env.host("leg", HOST_READ, TBL_LEG_CONFIG, 2559)
+    assert LEG_CFG.unpack(rsp["rdata"]) == LEG_CFG.unpack(cfg.word())
+    word = LEG_WORD.pack(bid=5, ask=6, last=7, ref=8, ref_valid=1, has_price=1, gap_epoch=3)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 2559, word | (1 << 191))
+    assert rsp["error"] == 0
+    state = await env.read_state(2559)
+    assert (state["bid"], state["ask"], state["last"], state["ref"], state["gap_epoch"]) == (5, 6, 7, 8, 3)
+    for table, addr in ((TBL_LEG_CONFIG, 2560), (TBL_LIST0, 0), (TBL_LEG_STATE, 4000)):
+        rsp = await env.host("leg", HOST_READ, table, addr)
+        assert rsp["error"] == 1
+    shadow = dut.shadow_built.value == 1
+    rsp = await env.host("fan", HOST_WRITE, TBL_LIST1, 5119, 0x123456789)
+    assert rsp["error"] == int(not shadow)
+    rsp = await env.host("fan", HOST_READ, TBL_LIST1, 5119)
+    assert rsp["error"] == int(not shadow) and rsp["rdata"] == (0x123456789 if shadow else 0)
+    rsp = await env.host("fan", HOST_READ, TBL_LIST0, 5120)
+    assert rsp["error"] == 1
+
+    # Write to a leg in the speculation buffer is refused
+    lists = Lists()
+    lists.add(10, 4, 3)
+    lists.add(10, 5, 4)
+    await configure(env, [10], lists)
+    env.set_slot(4, SLOT_SPEC)
+    env.send(quote(10, REF, REF + 1, spec=1, slot=4))
+    await env.drain_records()
+    await env.cycles(6)
+    rsp = await env.write_reference(10, REF + 5)
+    assert rsp["error"] == 1
+    view = await env.scrub_read(10)
+    assert view["speculative"] == 1 and view["bid"] == 0
+    env.set_slot(4, SLOT_COMMIT)
+    await env.settle()
+    view = await env.scrub_read(10)
+    assert view == dict(bid=REF, ask=REF + 1, counted_fresh=1, speculative=0)
+    env.set_slot(4, SLOT_FREE)
+    env.model.leg(10).ref = REF
+
+    if not shadow:
+        dut._log.info("build without shadow lists: weight set 1 refused, no swap to check")
+        return
+
+    # During a swap keep list 0 entries of baskets on set 0 and list 1 entries of baskets on set 1
+    await env.host("fan", HOST_WRITE, TBL_LIST1, 100, row_word(dict(basket=4, weight=30), dict(basket=5, weight=40)))
+    await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 10,
+                   LegConfig(band=BAND, row0=0, count0=2, row1=100, count1=2).word())
+    dut.set_sel.value = 1 << 5
+    dut.swap_active.value = 1
+    env.updates.clear()
+    env.send(quote(10, REF + 10, REF + 11))
+    await env.settle()
+    got = sorted((u["basket"], u["prod_bid"]) for u in env.updates)
+    assert got == [(4, 3 * 10), (5, 40 * 10)], f"swap walk gave {got}"
+    assert [u["port"] for u in sorted(env.updates, key=lambda u: u["basket"])] == [0, 1]
