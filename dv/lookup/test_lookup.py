@@ -1,0 +1,644 @@
+"""Symbol lookup testbench: lookups, hitless host updates, full table, displacement chains and resets."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from symbol_model import BUCKETS, MAX_MOVES, SLOTS, HashSolver, SymbolTable, bucket_hash
+
+HOST_READ, HOST_WRITE, HOST_INSERT, HOST_DELETE = 0, 1, 2, 3
+TBL_SYMBOL = 0
+EV_SLICE_LOOKUP_MISS, EV_SLICE_INSERT_FAIL = 0, 1
+WATCHDOG_CYCLES = 5000
+ID_MASK = (1 << 64) - 1
+
+
+def pack_body(ident, seq=0, px0=0, px1=0, rtype=1, flags=0, channel=0):
+    return (rtype << 184) | (flags << 176) | (channel << 160) | (seq << 128) | (ident << 64) | (px0 << 32) | px1
+
+
+def body_id(body):
+    return (body >> 64) & ID_MASK
+
+
+def make_record(rng, ident):
+    """slice_rec_t: body 192, venue 2, bucket0 10, bucket1 10, gap epoch 16, order 14."""
+    body = pack_body(ident, seq=rng.getrandbits(32), px0=rng.getrandbits(32), px1=rng.getrandbits(32),
+                     rtype=rng.randint(1, 5), channel=rng.randrange(64))
+    venue = rng.choice([1, 2])
+    gap = rng.getrandbits(16)
+    order = rng.getrandbits(14)
+    value = body
+    value = (value << 2) | venue
+    value = (value << 10) | bucket_hash(ident, 0)
+    value = (value << 10) | bucket_hash(ident, 1)
+    value = (value << 16) | gap
+    value = (value << 14) | order
+    return {"value": value, "body": body, "venue": venue, "gap": gap, "order": order, "id": ident}
+
+
+def unpack_leg_rec(value):
+    """leg_rec_t: body 192, venue 2, gap epoch 16, order 14, leg 12."""
+    return {
+        "leg": value & 0xFFF,
+        "order": (value >> 12) & 0x3FFF,
+        "gap": (value >> 26) & 0xFFFF,
+        "venue": (value >> 42) & 0x3,
+        "body": value >> 44,
+    }
+
+
+def pack_loc(loc):
+    way, bucket, slot = loc
+    return (way << 11) | (bucket << 1) | slot
+
+
+def unpack_loc(value):
+    return ((value >> 11) & 1, (value >> 1) & 0x3FF, value & 1)
+
+
+def host_word(op, addr=0, wdata=0, table=TBL_SYMBOL):
+    return (op << 212) | (table << 208) | (addr << 192) | wdata
+
+
+def unpack_rsp(value):
+    rdata = value & ((1 << 192) - 1)
+    entry = rdata & ((1 << 77) - 1)
+    return {
+        "error": (value >> 192) & 1,
+        "existed": (rdata >> 95) & 1,
+        "moves": (rdata >> 89) & 0x3F,
+        "loc": unpack_loc((rdata >> 77) & 0xFFF),
+        "valid": (entry >> 76) & 1,
+        "leg": (entry >> 64) & 0xFFF,
+        "id": entry & ID_MASK,
+    }
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = SymbolTable()
+        self.solver = HashSolver(random.Random(seed + 1))
+        self.cycle = 0
+        self.queue = []          # records waiting to be offered
+        self.expected = []       # accepted records with their expected outcome, in order
+        self.inflight = []       # accepted hits not yet delivered
+        self.in_gap = 0.0        # chance of an idle input cycle
+        self.out_stall = 0.0     # chance of a stalled output cycle
+        self.accepted = 0
+        self.delivered = 0
+        self.misses_seen = 0
+        self.misses_expected = 0
+        self.fails_seen = 0
+        self.offered_cycles = 0
+        self.latencies = []
+        self.progress = 0
+        self.stable_legs = {}
+        self.pending = {}        # IDs with a host operation in progress and the legs a lookup may see
+        self.errors = []
+        self.running = True
+
+    async def start(self):
+        self.dut.in_valid.value = 0
+        self.dut.in_data.value = 0
+        self.dut.out_ready.value = 1
+        self.dut.host_req_valid.value = 0
+        self.dut.host_req.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(self.cycle_loop())
+
+    async def reset(self, cycles=4, during=None):
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            assert int(self.dut.in_ready.value) == 0, "record input open during reset"
+            assert int(self.dut.host_req_ready.value) == 0, "host port open during reset"
+        await RisingEdge(self.dut.clk)
+        self.model.clear()
+        self.expected.clear()
+        self.inflight.clear()
+        self.pending.clear()
+        if during:
+            during()
+        self.dut.rst_n.value = 1
+
+    async def wait_init(self):
+        cycles = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            if int(self.dut.init_done.value):
+                break
+            assert int(self.dut.in_ready.value) == 0, "record accepted before init_done"
+            assert int(self.dut.host_req_ready.value) == 0, "host request accepted before init_done"
+            cycles += 1
+            assert cycles < 2 * BUCKETS, "init sweep did not end"
+        await RisingEdge(self.dut.clk)
+        return cycles
+
+    def expect_for(self, record):
+        ident = record["id"]
+        if ident in self.pending:
+            return ("either", self.pending[ident])
+        if ident in self.stable_legs:
+            return ("hit", self.stable_legs[ident])
+        leg = self.model.lookup(ident)
+        return ("miss", None) if leg is None else ("hit", leg)
+
+    async def cycle_loop(self):
+        """Drives the record source and the output sink, and checks outputs, drain bits and events."""
+        dut = self.dut
+        offered = None
+        take = False
+        give = None
+        while self.running:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if take:
+                record = offered
+                record["accepted_at"] = self.cycle
+                offered = None
+                outcome = self.expect_for(record)
+                self.expected.append((record, outcome))
+                if outcome[0] == "hit":
+                    self.inflight.append(record)
+                self.accepted += 1
+                self.progress = self.cycle
+            if give is not None:
+                self.check_output(give)
+                self.progress = self.cycle
+            take = False
+            give = None
+            if offered is None and self.queue and self.rng.random() >= self.in_gap:
+                offered = self.queue.pop(0)
+            dut.in_valid.value = int(offered is not None)
+            dut.in_data.value = offered["value"] if offered else 0
+            dut.out_ready.value = int(self.rng.random() >= self.out_stall)
+            await ReadOnly()
+            if int(dut.rst_n.value) == 0:
+                assert not int(dut.in_ready.value), "record input open during reset"
+                continue
+            if offered is not None:
+                self.offered_cycles += 1
+                take = bool(int(dut.in_ready.value))
+            if int(dut.out_valid.value) and int(dut.out_ready.value):
+                give = int(dut.out_data.value)
+            events = int(dut.events.value)
+            self.misses_seen += (events >> EV_SLICE_LOOKUP_MISS) & 1
+            self.fails_seen += (events >> EV_SLICE_INSERT_FAIL) & 1
+            busy = int(dut.busy.value)
+            for record in self.inflight:
+                epoch = (record["order"] >> 8) & 3
+                if not (busy >> epoch) & 1:
+                    self.errors.append(f"cycle {self.cycle}: epoch {epoch} held but not busy")
+
+    def check_output(self, value):
+        got = unpack_leg_rec(value)
+        while self.expected:
+            record, outcome = self.expected[0]
+            if outcome[0] == "hit" or (outcome[0] == "either" and got["body"] == record["body"]):
+                break
+            self.expected.pop(0)
+            self.misses_expected += 1
+        if not self.expected:
+            self.errors.append(f"cycle {self.cycle}: unexpected output id {body_id(got['body']):#x}")
+            return
+        record, outcome = self.expected.pop(0)
+        if outcome[0] == "hit":
+            self.inflight.remove(record)
+        self.latencies.append(self.cycle - record["accepted_at"])
+        leg = outcome[1] if outcome[0] == "hit" else got["leg"]
+        if outcome[0] == "either" and leg not in outcome[1]:
+            self.errors.append(f"cycle {self.cycle}: id {record['id']:#x} leg {leg} not in {outcome[1]}")
+        want = {"body": record["body"], "venue": record["venue"], "gap": record["gap"],
+                "order": record["order"], "leg": leg}
+        if got != want:
+            self.errors.append(f"cycle {self.cycle}: id {record['id']:#x} got {got} want {want}")
+        self.delivered += 1
+
+    async def host(self, op, addr=0, wdata=0, table=TBL_SYMBOL):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.host_req_valid.value = 1
+        dut.host_req.value = host_word(op, addr, wdata, table)
+        waited = 0
+        while True:
+            await ReadOnly()
+            if int(dut.host_req_ready.value):
+                break
+            await RisingEdge(dut.clk)
+            waited += 1
+            assert waited < WATCHDOG_CYCLES, "host request never accepted"
+        await RisingEdge(dut.clk)
+        dut.host_req_valid.value = 0
+        waited = 0
+        while True:
+            await ReadOnly()
+            if int(dut.host_rsp_valid.value):
+                rsp = unpack_rsp(int(dut.host_rsp.value))
+                rsp["cycles"] = waited + 1
+                break
+            await RisingEdge(dut.clk)
+            waited += 1
+            assert waited < WATCHDOG_CYCLES, "host response never came"
+        return rsp
+
+    async def insert(self, ident, leg):
+        old = self.model.lookup(ident)
+        self.pending[ident] = {old, leg}
+        error, existed, loc, moves = self.model.insert(ident, leg)
+        rsp = await self.host(HOST_INSERT, wdata=(leg << 64) | ident)
+        del self.pending[ident]
+        assert rsp["error"] == int(error), f"insert {ident:#x}: error {rsp['error']} want {error}"
+        if error:
+            return rsp
+        assert rsp["existed"] == int(existed), f"insert {ident:#x}: existed {rsp['existed']}"
+        assert rsp["loc"] == loc, f"insert {ident:#x}: placed at {rsp['loc']} want {loc}"
+        assert rsp["moves"] == moves, f"insert {ident:#x}: {rsp['moves']} moves want {moves}"
+        return rsp
+
+    async def delete(self, ident):
+        self.pending[ident] = {self.model.lookup(ident), None}
+        error, loc, old = self.model.delete(ident)
+        rsp = await self.host(HOST_DELETE, wdata=ident)
+        del self.pending[ident]
+        assert rsp["error"] == int(error), f"delete {ident:#x}: error {rsp['error']} want {error}"
+        if not error:
+            assert rsp["loc"] == loc and rsp["leg"] == old[1], f"delete {ident:#x}: {rsp}"
+        return rsp
+
+    async def read_loc(self, loc):
+        rsp = await self.host(HOST_READ, addr=pack_loc(loc))
+        assert rsp["error"] == 0
+        return rsp
+
+    async def check_table(self):
+        """Reads every place of the table through the host port and compares with the model."""
+        for way in range(2):
+            for bucket in range(BUCKETS):
+                for slot in range(SLOTS):
+                    rsp = await self.read_loc((way, bucket, slot))
+                    entry = self.model.read((way, bucket, slot))
+                    if entry is None:
+                        assert rsp["valid"] == 0, f"place {(way, bucket, slot)} should be free: {rsp}"
+                    else:
+                        assert rsp["valid"] == 1 and (rsp["id"], rsp["leg"]) == entry, \
+                            f"place {(way, bucket, slot)}: {rsp} want {entry}"
+
+    async def drain(self, limit=WATCHDOG_CYCLES):
+        """Waits until every accepted record has left; records that may have missed are counted as misses."""
+        start = self.cycle
+        while self.queue or self.inflight:
+            await RisingEdge(self.dut.clk)
+            assert self.cycle - self.progress < limit, "lookup pipeline made no progress"
+            assert self.cycle - start < 50 * limit, "drain took too long"
+        stall, self.out_stall = self.out_stall, 0.0
+        for _ in range(8):
+            await RisingEdge(self.dut.clk)
+        self.out_stall = stall
+        for _, outcome in self.expected:
+            assert outcome[0] != "hit", "a hit was never delivered"
+            self.misses_expected += 1
+        self.expected.clear()
+        await ReadOnly()
+        assert int(self.dut.busy.value) == 0, "busy with nothing held"
+        await RisingEdge(self.dut.clk)
+
+    def finish(self):
+        assert not self.errors, "\n".join(self.errors[:10])
+        assert self.misses_seen == self.misses_expected, \
+            f"{self.misses_seen} miss events, {self.misses_expected} expected"
+
+    def new_id(self):
+        while True:
+            ident = self.rng.getrandbits(64)
+            if ident and self.model.find(ident) is None:
+                return ident
+
+
+async def setup(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.start()
+    await bench.reset()
+    cycles = await bench.wait_init()
+    dut._log.info("init sweep took %d cycles", cycles)
+    return bench
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    """A record and an insert offered from the first cycle after reset wait for the init sweep."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    ident = bench.new_id()
+    tasks = []
+
+    def offer():
+        bench.queue.append(make_record(bench.rng, ident))
+        tasks.append(cocotb.start_soon(bench.insert(ident, 77)))
+
+    await bench.reset(during=offer)
+    cycles = await bench.wait_init()
+    dut._log.info("init sweep took %d cycles with both ports offered from the first cycle", cycles)
+    await tasks[0]
+    await bench.drain()
+    assert bench.delivered == 0, "lookup accepted with the insert should see the table before it"
+    bench.queue.append(make_record(bench.rng, ident))
+    await bench.drain()
+    assert bench.delivered == 1, f"{bench.delivered} records delivered"
+    bench.finish()
+    dut._log.info("first lookup missed (table empty when read), second hit leg 77")
+
+
+@cocotb.test()
+async def test_basic_lookup(dut):
+    """Inserts, reads by place and by ID, lookups that hit and miss, deletes."""
+    bench = await setup(dut, 21)
+    idents = [bench.new_id() for _ in range(300)]
+    for number, ident in enumerate(idents):
+        await bench.insert(ident, number)
+    dut._log.info("inserted %d IDs", len(idents))
+    for ident in idents[:20]:
+        rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=ident)
+        assert rsp["error"] == 0 and rsp["loc"] == bench.model.find(ident) and rsp["id"] == ident
+    absent = [bench.new_id() for _ in range(50)]
+    for ident in bench.rng.sample(idents + absent, len(idents) + len(absent)):
+        bench.queue.append(make_record(bench.rng, ident))
+    await bench.drain()
+    dut._log.info("lookups done: %d delivered, %d misses, latency %d to %d cycles from acceptance to delivery",
+                  bench.delivered, bench.misses_seen, min(bench.latencies), max(bench.latencies))
+    for ident in idents[:100]:
+        await bench.delete(ident)
+    for ident in idents:
+        bench.queue.append(make_record(bench.rng, ident))
+    await bench.drain()
+    dut._log.info("after deletes: %d delivered, %d misses", bench.delivered, bench.misses_seen)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_hitless_updates(dut):
+    """Inserts with displacement, updates and deletes under a lookup every cycle, with no miss."""
+    bench = await setup(dut, 31)
+    stable = [bench.new_id() for _ in range(2400)]
+    for number, ident in enumerate(stable):
+        await bench.insert(ident, number % 2560)
+        bench.stable_legs[ident] = number % 2560
+    dut._log.info("preloaded %d stable IDs", len(stable))
+    absent = [bench.new_id() for _ in range(200)]
+    lookups = 8000
+    for _ in range(lookups):
+        ident = bench.rng.choice(stable) if bench.rng.random() < 0.9 else bench.rng.choice(absent)
+        bench.queue.append(make_record(bench.rng, ident))
+
+    start_cycle = bench.cycle
+    start_offered = bench.offered_cycles
+    start_accepted = bench.accepted
+    churn = []
+    moves_seen = []
+    operations = 0
+    failures = 0
+    while bench.queue:
+        choice = bench.rng.random()
+        if choice < 0.7 or not churn:
+            ident = bench.new_id()
+            rsp = await bench.insert(ident, bench.rng.randrange(2560))
+            if not rsp["error"]:
+                churn.append(ident)
+                moves_seen.append(rsp["moves"])
+            else:
+                failures += 1
+        elif choice < 0.8:
+            await bench.insert(bench.rng.choice(churn), bench.rng.randrange(2560))
+        elif choice < 0.95:
+            ident = churn.pop(bench.rng.randrange(len(churn)))
+            await bench.delete(ident)
+        else:
+            await bench.delete(bench.rng.choice(absent))
+        operations += 1
+    offered = bench.offered_cycles - start_offered
+    accepted = bench.accepted - start_accepted
+    dut._log.info("%d host operations over %d cycles, table holds %d, longest displacement %d, "
+                  "%d inserts displaced entries, %d failed", operations, bench.cycle - start_cycle,
+                  bench.model.count(), max(moves_seen), sum(m > 0 for m in moves_seen), failures)
+    dut._log.info("lookups: %d offered cycles, %d accepted", offered, accepted)
+    assert accepted == offered, "a lookup cycle was lost during host updates"
+    await bench.drain()
+    bench.finish()
+
+
+def chain_records(bench, length, base0, base1):
+    """IDs whose insertion walks a chain of the given length through fresh buckets.
+
+    Returns the new ID, the IDs to load in order, and a temporary ID whose delete opens the chain's end.
+    """
+    solver = bench.solver
+    buckets = [base0 + step // 2 if step % 2 == 0 else base1 + step // 2 for step in range(length + 1)]
+    spare = base1 + length // 2 + 1
+    ident = solver.solve(buckets[0], spare)
+    end = buckets[length]
+    way0_load = []
+    way1_load = []
+    # Fill the end bucket for now so that no chain member lands there while loading
+    if length % 2 == 0:
+        way0_load += [solver.solve(end, bench.rng.randrange(600, 1000)) for _ in range(2)]
+        temporary = way0_load[0]
+    else:
+        way1_load += [solver.solve(buckets[0], end) for _ in range(2)]
+        temporary = way1_load[0]
+    for step in range(length):
+        way = step % 2
+        slot = (step >> 1) & 1
+        here, there = buckets[step], buckets[step + 1]
+        if way == 0:
+            victim = solver.solve(here, there)
+            filler = solver.solve(here, bench.rng.randrange(600, 1000))
+        else:
+            victim = solver.solve(there, here)
+            filler = solver.solve(buckets[0], here)
+        pair = [victim, filler] if slot == 0 else [filler, victim]
+        (way0_load if way == 0 else way1_load).extend(pair)
+    way1_load += [solver.solve(buckets[0], spare) for _ in range(2)]
+    return ident, way0_load + way1_load, temporary
+
+
+@cocotb.test()
+async def test_displacement_chains(dut):
+    """Chains of 1, 9, 31 and 32 moves succeed, one of 33 fails, all under continuous lookups."""
+    bench = await setup(dut, 41)
+    base0, base1 = 0, 0
+    for length in (1, 2, 9, 31, 32, 33):
+        ident, load, temporary = chain_records(bench, length, base0, base1)
+        base0 += length // 2 + 3
+        base1 += length // 2 + 3
+        for number, member in enumerate(load):
+            await bench.insert(member, number)
+            bench.stable_legs[member] = number
+        del bench.stable_legs[temporary]
+        await bench.delete(temporary)
+        for member in bench.rng.choices(load, k=400):
+            if member != temporary:
+                bench.queue.append(make_record(bench.rng, member))
+        before = [list(map(list, way)) for way in bench.model.ways]
+        rsp = await bench.insert(ident, 999)
+        if length <= MAX_MOVES:
+            assert rsp["error"] == 0 and rsp["moves"] == length, f"chain {length}: {rsp}"
+            bench.stable_legs[ident] = 999
+        else:
+            assert rsp["error"] == 1, f"chain {length} should fail: {rsp}"
+            assert bench.model.ways == before
+        dut._log.info("chain of %d: error %d, moves %d, %d cycles from acceptance to response",
+                      length, rsp["error"], rsp["moves"], rsp["cycles"])
+        await bench.drain()
+    assert bench.fails_seen == 1, f"{bench.fails_seen} insert-fail events"
+    await bench.check_table()
+    dut._log.info("table matches the model after the failed insert")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_full_table(dut):
+    """Fill every place, look all up, fail an insert with the table unchanged, then free a place."""
+    bench = await setup(dut, 51)
+    solver = bench.solver
+    fill = []
+    for bucket in range(BUCKETS):
+        for _ in range(SLOTS):
+            fill.append(solver.solve(bucket, bench.rng.randrange(BUCKETS)))
+    for bucket in range(BUCKETS):
+        for _ in range(SLOTS):
+            fill.append(solver.solve(bench.rng.randrange(BUCKETS), bucket))
+    for number, ident in enumerate(fill):
+        rsp = await bench.insert(ident, number % 4096)
+        assert rsp["error"] == 0 and rsp["moves"] == 0
+        bench.stable_legs[ident] = number % 4096
+    assert bench.model.count() == 2 * BUCKETS * SLOTS
+    dut._log.info("table full with %d entries", bench.model.count())
+    for ident in fill:
+        bench.queue.append(make_record(bench.rng, ident))
+    extra = bench.new_id()
+    rsp = await bench.insert(extra, 5)
+    assert rsp["error"] == 1
+    dut._log.info("insert into the full table failed after %d moves", rsp["moves"])
+    await bench.drain()
+    await bench.check_table()
+    dut._log.info("table unchanged")
+    victim = fill[bench.rng.randrange(len(fill))]
+    del bench.stable_legs[victim]
+    await bench.delete(victim)
+    rsp = await bench.insert(extra, 5)
+    failures = 1 + rsp["error"]
+    dut._log.info("insert after a random delete: error %d, moves %d", rsp["error"], rsp["moves"])
+    home = bench.model.read((0, bucket_hash(extra, 0), 1))
+    if rsp["error"]:
+        del bench.stable_legs[home[0]]
+        await bench.delete(home[0])
+        rsp = await bench.insert(extra, 5)
+        assert rsp["error"] == 0 and rsp["moves"] == 0
+        dut._log.info("insert after freeing its home bucket placed it at %s", rsp["loc"])
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    assert bench.fails_seen == failures, f"{bench.fails_seen} insert-fail events, {failures} expected"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_host_errors(dut):
+    """Duplicate insert, absent delete and search, unsupported operation and table."""
+    bench = await setup(dut, 61)
+    ident = bench.new_id()
+    await bench.insert(ident, 10)
+    rsp = await bench.insert(ident, 20)
+    assert rsp["existed"] == 1 and rsp["leg"] == 20
+    bench.queue.append(make_record(bench.rng, ident))
+    await bench.drain()
+    absent = bench.new_id()
+    rsp = await bench.delete(absent)
+    assert rsp["error"] == 1
+    rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=absent)
+    assert rsp["error"] == 1
+    rsp = await bench.host(HOST_WRITE, wdata=ident)
+    assert rsp["error"] == 1
+    rsp = await bench.host(HOST_INSERT, wdata=absent, table=1)
+    assert rsp["error"] == 1
+    assert bench.model.lookup(absent) is None
+    await bench.delete(ident)
+    rsp = await bench.delete(ident)
+    assert rsp["error"] == 1
+    assert bench.fails_seen == 0
+    # Fill both buckets of one pair, then offer a fifth ID with the same pair
+    crowd = [bench.solver.solve(300, 400) for _ in range(5)]
+    for number, member in enumerate(crowd[:4]):
+        rsp = await bench.insert(member, number)
+        assert rsp["error"] == 0
+    rsp = await bench.insert(crowd[4], 4)
+    assert rsp["error"] == 1
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    assert bench.fails_seen == 1
+    dut._log.info("fifth ID on one bucket pair refused after %d moves", rsp["moves"])
+    bench.finish()
+    dut._log.info("error responses checked")
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Random input gaps and output stalls with hits and misses in order."""
+    bench = await setup(dut, 71)
+    idents = [bench.new_id() for _ in range(400)]
+    for number, ident in enumerate(idents):
+        await bench.insert(ident, number)
+    absent = [bench.new_id() for _ in range(100)]
+    for in_gap, out_stall in ((0.0, 0.5), (0.3, 0.3), (0.0, 0.9), (0.5, 0.0)):
+        bench.in_gap, bench.out_stall = in_gap, out_stall
+        for _ in range(800):
+            pool = idents if bench.rng.random() < 0.8 else absent
+            bench.queue.append(make_record(bench.rng, bench.rng.choice(pool)))
+        await bench.drain()
+        dut._log.info("input gap %.1f, output stall %.1f: %d delivered so far, %d misses",
+                      in_gap, out_stall, bench.delivered, bench.misses_seen)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset during lookups and a displacing insert, then an access in the first cycle after it."""
+    bench = await setup(dut, 81)
+    idents = [bench.new_id() for _ in range(3000)]
+    for number, ident in enumerate(idents):
+        await bench.insert(ident, number)
+    dut._log.info("loaded %d IDs", bench.model.count())
+    bench.out_stall = 0.3
+    for ident in bench.rng.choices(idents, k=300):
+        bench.queue.append(make_record(bench.rng, ident))
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+    # Start an insert and cut it off with the reset
+    dut.host_req_valid.value = 1
+    dut.host_req.value = host_word(HOST_INSERT, wdata=(5 << 64) | bench.new_id())
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.host_req_valid.value = 0
+    bench.queue.clear()
+    fresh = bench.new_id()
+    tasks = []
+
+    def offer():
+        bench.queue.append(make_record(bench.rng, idents[0]))
+        tasks.append(cocotb.start_soon(bench.insert(fresh, 9)))
+
+    await bench.reset(3, during=offer)
+    await bench.wait_init()
+    await tasks[0]
+    for ident in idents[:50] + [fresh]:
+        bench.queue.append(make_record(bench.rng, ident))
+    await bench.drain()
+    assert bench.model.count() == 1 and bench.model.lookup(fresh) == 9
+    await bench.check_table()
+    bench.finish()
+    dut._log.info("table empty after reset except the new entry")

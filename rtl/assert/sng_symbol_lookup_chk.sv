@@ -1,0 +1,133 @@
+// Symbol lookup checks
+
+module sng_symbol_lookup_chk
+  import sng_pkg::*;
+  import sng_symbol_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 init_done,
+    input logic                                 in_valid,
+    input logic                                 in_ready,
+    input logic        [              ID_W-1:0] in_id,
+    input logic        [          BUCKET_W-1:0] in_bucket0,
+    input logic        [          BUCKET_W-1:0] in_bucket1,
+    input logic                                 out_valid,
+    input logic                                 out_ready,
+    input leg_rec_t                             out_data,
+    input logic                                 host_req_valid,
+    input logic                                 host_req_ready,
+    input logic                                 host_rsp_valid,
+    input logic        [            EPOCHS-1:0] busy,
+    input logic                                 look_valid,
+    input logic        [           EPOCH_W-1:0] look_epoch,
+    input logic        [SYM_WAYS*SYM_SLOTS-1:0] look_match,
+    input sym_bucket_t [          SYM_WAYS-1:0] look_bucket,
+    input logic        [                   2:0] out_count,
+    input logic        [          SYM_WAYS-1:0] engine_read,
+    input logic        [          SYM_WAYS-1:0] engine_write,
+    input logic                                 miss_event,
+    input logic                                 fail_event
+);
+
+  logic host_pending_q;
+
+  // Track the one host request in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_pending_q <= 1'b0;
+    end else if (host_req_valid && host_req_ready) begin
+      host_pending_q <= 1'b1;
+    end else if (host_rsp_valid) begin
+      host_pending_q <= 1'b0;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Ports stay closed until the sweep ends
+  a_in_closed_in_init :
+  assert property (!init_done |-> !in_ready);
+  a_host_closed_in_init :
+  assert property (!init_done |-> !host_req_ready);
+
+  // Input buckets are the package hashes of the ID
+  a_bucket0_hash :
+  assert property (in_valid && in_ready |-> in_bucket0 == bucket_hash(in_id, 0));
+  a_bucket1_hash :
+  assert property (in_valid && in_ready |-> in_bucket1 == bucket_hash(in_id, 1));
+
+  // Output holds until taken
+  a_out_hold :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_out_known :
+  assert property (!$isunknown(out_valid));
+
+  // Queue never overflows
+  a_queue_bound :
+  assert property (out_count <= 3'd4);
+
+  // Every held record is reported busy and nothing else is
+  a_busy_empty :
+  assert property (!look_valid && (out_count == '0) |-> (busy == '0));
+  a_busy_out :
+  assert property (out_valid |-> busy[out_data.order.epoch]);
+  a_busy_look :
+  assert property (look_valid |-> busy[look_epoch]);
+
+  // A moved entry seen twice gives one leg
+  for (genvar first = 0; first < SYM_WAYS * SYM_SLOTS; first++) begin : g_first
+    for (genvar second = first + 1; second < SYM_WAYS * SYM_SLOTS; second++) begin : g_second
+      a_one_leg :
+      assert property (look_valid && look_match[first] && look_match[second] |->
+          look_bucket[first/SYM_SLOTS][first%SYM_SLOTS].leg
+          == look_bucket[second/SYM_SLOTS][second%SYM_SLOTS].leg);
+    end
+  end
+
+  // One response per request, and none unasked
+  a_rsp_pending :
+  assert property (host_rsp_valid |-> host_pending_q);
+  a_no_overlap :
+  assert property (host_pending_q && !host_rsp_valid |-> !host_req_ready);
+  a_fail_with_rsp :
+  assert property (fail_event |-> host_rsp_valid);
+
+  // The engine copy never reads and writes one way together
+  a_engine_port :
+  assert property ((engine_read & engine_write) == '0);
+
+  // Misses follow a lookup
+  a_miss_after_lookup :
+  assert property (miss_event |-> $past(look_valid));
+
+endmodule
+
+bind sng_symbol_lookup sng_symbol_lookup_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .in_valid      (rec_in.valid),
+    .in_ready      (rec_in.ready),
+    .in_id         (rec_in.data.body.id),
+    .in_bucket0    (rec_in.data.bucket0),
+    .in_bucket1    (rec_in.data.bucket1),
+    .out_valid     (rec_out.valid),
+    .out_ready     (rec_out.ready),
+    .out_data      (rec_out.data),
+    .host_req_valid(host.req_valid),
+    .host_req_ready(host.req_ready),
+    .host_rsp_valid(host.rsp_valid),
+    .busy          (drain.busy),
+    .look_valid    (look_valid_q),
+    .look_epoch    (look_order_q.epoch),
+    .look_match    (look_match),
+    .look_bucket   (look_bucket),
+    .out_count     (out_count_q),
+    .engine_read   (u_update.rd_req),
+    .engine_write  (u_update.ram_we),
+    .miss_event    (events[EV_SLICE_LOOKUP_MISS]),
+    .fail_event    (events[EV_SLICE_INSERT_FAIL])
+);

@@ -1,0 +1,188 @@
+// Symbol lookup
+
+module sng_symbol_lookup
+  import sng_pkg::*;
+  import sng_symbol_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           sng_stream_if.dst                      rec_in,
+           sng_stream_if.src                      rec_out,
+           sng_host_if.unit                       host,
+           sng_drain_if.unit                      drain,
+    output logic             [EV_SLICE_COUNT-1:0] events,
+    output logic                                  init_done
+);
+
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_PTR_W = 2;
+  localparam int unsigned OUT_CNT_W = 3;
+  localparam int unsigned SLOT_PLACES = SYM_WAYS * SYM_SLOTS;
+
+  // Lookup pipeline
+  logic                                        accept;
+  logic                                        look_valid_q;
+  rec_body_t                                   look_body_q;
+  logic        [     VENUES-1:0]               look_venue_q;
+  logic        [GAP_EPOCH_W-1:0]               look_gap_q;
+  order_t                                      look_order_q;
+  sym_bucket_t [   SYM_WAYS-1:0]               look_bucket;
+  logic        [SLOT_PLACES-1:0]               look_match;
+  logic                                        look_hit;
+  logic        [      LEG_W-1:0]               look_leg;
+  leg_rec_t                                    look_out;
+
+  // Output queue
+  leg_rec_t    [  OUT_DEPTH-1:0]               out_rec_q;
+  logic        [  OUT_DEPTH-1:0]               out_valid_q;
+  logic        [  OUT_PTR_W-1:0]               out_wr_q;
+  logic        [  OUT_PTR_W-1:0]               out_rd_q;
+  logic        [  OUT_CNT_W-1:0]               out_count_q;
+  logic                                        push;
+  logic                                        pop;
+
+  // Table writes from the update engine
+  logic        [   SYM_WAYS-1:0]               table_we;
+  logic        [   SYM_WAYS-1:0][BUCKET_W-1:0] table_addr;
+  sym_bucket_t [   SYM_WAYS-1:0]               table_wdata;
+  logic                                        insert_fail;
+  logic                                        miss_q;
+
+  sng_symbol_update u_update (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .host       (host),
+      .table_we   (table_we),
+      .table_addr (table_addr),
+      .table_wdata(table_wdata),
+      .insert_fail(insert_fail),
+      .init_done  (init_done)
+  );
+
+  // Lookups own the read port of this copy every cycle. The update engine reads a second copy of its own
+  // and writes both, so host updates never take a lookup cycle.
+  for (genvar way = 0; way < SYM_WAYS; way++) begin : g_way
+    sng_ram_1r1w #(
+        .DEPTH(CUCKOO_BUCKETS),
+        .WIDTH(SYM_BUCKET_BITS)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (accept),
+        .rd_addr(way == 0 ? rec_in.data.bucket0 : rec_in.data.bucket1),
+        .rd_data(look_bucket[way]),
+        .wr_en  (table_we[way]),
+        .wr_addr(table_addr[way]),
+        .wr_data(table_wdata[way])
+    );
+  end
+
+  // Accept while the queue has room for every record in flight
+  assign rec_in.ready = init_done && ((out_count_q + OUT_CNT_W'(look_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
+  assign accept = rec_in.valid && rec_in.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+    end else begin
+      look_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      look_body_q  <= rec_in.data.body;
+      look_venue_q <= rec_in.data.venue_onehot;
+      look_gap_q   <= rec_in.data.gap_epoch;
+      look_order_q <= rec_in.data.order;
+    end
+  end
+
+  // Compare the four candidate slots. A moved entry can sit in two places for a while, both with one leg.
+  always_comb begin
+    look_leg = '0;
+    for (int unsigned place = 0; place < SLOT_PLACES; place++) begin
+      look_match[place] = look_bucket[place/SYM_SLOTS][place%SYM_SLOTS].valid
+                          && (look_bucket[place/SYM_SLOTS][place%SYM_SLOTS].id == look_body_q.id);
+    end
+    for (int unsigned rank = 0; rank < SLOT_PLACES; rank++) begin
+      if (look_match[SLOT_PLACES-1-rank]) begin
+        look_leg = look_bucket[(SLOT_PLACES-1-rank)/SYM_SLOTS][(SLOT_PLACES-1-rank)%SYM_SLOTS].leg;
+      end
+    end
+    look_hit = |look_match;
+  end
+
+  assign look_out = '{
+          body: look_body_q,
+          venue_onehot: look_venue_q,
+          gap_epoch: look_gap_q,
+          order: look_order_q,
+          leg: look_leg
+      };
+
+  assign push = look_valid_q && look_hit;
+  assign pop = rec_out.valid && rec_out.ready;
+
+  // Queue the hits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= '0;
+      out_wr_q <= '0;
+      out_rd_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (push) begin
+        out_valid_q[out_wr_q] <= 1'b1;
+        out_wr_q <= out_wr_q + 1'b1;
+      end
+      if (pop) begin
+        out_valid_q[out_rd_q] <= 1'b0;
+        out_rd_q <= out_rd_q + 1'b1;
+      end
+      out_count_q <= out_count_q + OUT_CNT_W'(push) - OUT_CNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      out_rec_q[out_wr_q] <= look_out;
+    end
+  end
+
+  assign rec_out.valid = out_valid_q[out_rd_q];
+  assign rec_out.data  = out_rec_q[out_rd_q];
+
+  // Report held records by epoch
+  always_comb begin
+    drain.busy = '0;
+    if (look_valid_q) begin
+      drain.busy[look_order_q.epoch] = 1'b1;
+    end
+    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+      if (out_valid_q[entry]) begin
+        drain.busy[out_rec_q[entry].order.epoch] = 1'b1;
+      end
+    end
+  end
+
+  assign drain.inhibit_valid = 1'b0;
+  assign drain.inhibit_epoch = '0;
+  assign drain.sweep_done = 1'b0;
+  assign drain.sweep_token = '0;
+
+  // Count misses and failed inserts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_q <= 1'b0;
+    end else begin
+      miss_q <= look_valid_q && !look_hit;
+    end
+  end
+
+  always_comb begin
+    events = '0;
+    events[EV_SLICE_LOOKUP_MISS] = miss_q;
+    events[EV_SLICE_INSERT_FAIL] = insert_fail;
+  end
+
+endmodule
