@@ -49,3 +49,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py

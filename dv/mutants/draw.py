@@ -84,6 +84,7 @@ def main():
     parser.add_argument("units", nargs="+", help="file stems of the units whose share is drawn now")
     parser.add_argument("--count", type=int, required=True, help="rows to draw for these units")
     parser.add_argument("--seed", default="sunangelo")
+    parser.add_argument("--control", type=int, help="rows in control logic (default: half, rounded up)")
     args = parser.parse_args()
 
     rows = []
@@ -95,8 +96,8 @@ def main():
     pool = [c for c in candidates(files) if (str(c[0].relative_to(ROOT)), str(c[1])) not in taken]
     control = [c for c in pool if c[2] == "control"]
     data = [c for c in pool if c[2] == "data"]
-    half = args.count // 2
-    drawn = shuf(control, args.count - half, args.seed) + shuf(data, half, args.seed)
+    control_count = args.count - args.count // 2 if args.control is None else args.control
+    drawn = shuf(control, control_count, args.seed) + shuf(data, args.count - control_count, args.seed)
     next_id = max((int(r["id"]) for r in rows), default=0) + 1
     for path, number, kind, text in drawn:
         operator, new = mutate(text)

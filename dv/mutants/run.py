@@ -38,7 +38,8 @@ def main():
         target.write_text("".join(lines))
         bench, _, test = row["test"].partition("::")
         env = dict(os.environ, SNG_RTL_DIR=str(work / "rtl"), SNG_BUILD_DIR=str(work / "build"))
-        env["SNG_TEST_FILTER"] = test
+        if test:
+            env["SNG_TEST_FILTER"] = test
         proc = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), bench], env=env,
                               capture_output=True, text=True)
         out = proc.stdout
@@ -48,7 +49,7 @@ def main():
         elif "wall-clock limit" in out:
             verdict = "timed out (no kill)"
             survived += 1
-        elif f"FAIL {bench}::{test}" in out:
+        elif f"FAIL {bench}::{test}" in out or f"FAIL {bench}:" in out:
             verdict = "killed"
             killed += 1
         else:
