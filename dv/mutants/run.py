@@ -42,8 +42,11 @@ def main():
             env["SNG_TEST_FILTER"] = test
         proc = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), bench], env=env,
                               capture_output=True, text=True)
-        out = proc.stdout
-        if "no results" in out and "simulator exit" in out:
+        out = proc.stdout + proc.stderr
+        if " passed, " not in out:
+            verdict = "runner error: " + (out.strip().splitlines() or ["no output"])[-1]
+            broken += 1
+        elif "no results" in out and "simulator exit" in out:
             verdict = "no build"
             broken += 1
         elif "wall-clock limit" in out:
