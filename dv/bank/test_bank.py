@@ -1,0 +1,486 @@
+"""Accumulator bank tests against the reference model."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from bank_model import BankModel, BANKS, ROWS
+from bank_types import (ACC_BITS, BG_INIT, BG_READ, BG_READ_UNTOUCH, BG_REQ, BG_RSP, BG_SET_REBUILD, EVAL, FIX,
+                        SLOT_COUNT_BITS, SLOTS, UPD, UPD_STATUS, UPD_TICK, UPD_UNDO, nav_value, slot_counts,
+                        to_signed, to_unsigned)
+
+BANK = 3
+WATCHDOG = 2000
+
+
+def log(dut, text):
+    dut._log.info(text)
+
+
+class Channel:
+    """Valid/ready source that holds each item until it is taken."""
+
+    def __init__(self, valid, data, ready, layout):
+        self.valid = valid
+        self.data = data
+        self.ready = ready
+        self.layout = layout
+        self.queue = deque()
+        self.current = None
+        self.rate = 1.0
+
+    def taken(self):
+        return self.current is not None and int(self.ready.value) == 1
+
+    def drive(self, rng, allowed=True):
+        if self.current is None and self.queue and allowed and rng.random() < self.rate:
+            self.current = self.queue.popleft()
+        if self.current is None:
+            self.valid.value = 0
+        else:
+            self.valid.value = 1
+            self.data.value = self.layout.pack(self.current)
+
+
+class BankBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = BankModel(BANK)
+        self.upd = Channel(dut.upd_valid, dut.upd_data, dut.upd_ready, UPD)
+        self.fix = Channel(dut.fix_valid, dut.fix_data, dut.fix_ready, FIX)
+        self.bg = Channel(dut.bg_req_valid, dut.bg_req_data, dut.bg_req_ready, BG_REQ)
+        self.expected_evals = deque()
+        self.expected_rsps = deque()
+        self.eval_ready_rate = 1.0
+        self.epoch = 0
+        self.cycle = 0
+        self.evals = 0
+        self.rsps = 0
+        self.last_progress = 0
+        self.latencies = []
+        self.bg_waits = []
+        self.bg_started = None
+        self.release_request = 0
+        self.errors = []
+        self.running = True
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for channel in (self.upd, self.fix, self.bg):
+            channel.valid.value = 0
+        dut.eval_ready.value = 1
+        dut.slot_release.value = 0
+        dut.slot_state.value = 0
+        dut.epoch.value = self.epoch
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def wait_init(self):
+        for _ in range(400):
+            await RisingEdge(self.dut.clk)
+            if int(self.dut.init_done.value):
+                return
+        raise AssertionError("init sweep did not finish")
+
+    def outstanding(self):
+        return len(self.expected_evals)
+
+    def check(self, condition, text):
+        if not condition:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+            assert condition, text
+
+    def compare_eval(self, got_word, expected):
+        got = EVAL.unpack(got_word)
+        result = {
+            "kind": got["kind"],
+            "basket": got["basket"],
+            "nav_bid": nav_value(got["nav_bid_sum"], got["nav_bid_carry"]),
+            "nav_ask": nav_value(got["nav_ask_sum"], got["nav_ask_carry"]),
+            "etf_scaled_bid": got["etf_scaled_bid"],
+            "etf_scaled_ask": got["etf_scaled_ask"],
+            "etf_raw_bid": got["etf_raw_bid"],
+            "etf_raw_ask": got["etf_raw_ask"],
+            "coverage": got["coverage"],
+            "bad_critical": got["bad_critical"],
+            "slot_mask": got["slot_mask"],
+            "slot_pending": got["slot_pending"],
+            "rebuilding": got["rebuilding"],
+            "order": got["order"],
+        }
+        for key, value in expected.items():
+            self.check(result[key] == value, f"evaluation of basket {expected['basket']}: {key} is {result[key]}, "
+                                             f"model {value}")
+
+    def compare_rsp(self, got_word, expected):
+        got = BG_RSP.unpack(got_word)
+        row = got["row"]
+        result = {
+            "nav_bid": nav_value(row["nav_bid_sum"], row["nav_bid_carry"]),
+            "nav_ask": nav_value(row["nav_ask_sum"], row["nav_ask_carry"]),
+            "etf_scaled_bid": row["etf_scaled_bid"],
+            "etf_scaled_ask": row["etf_scaled_ask"],
+            "etf_raw_bid": row["etf_raw_bid"],
+            "etf_raw_ask": row["etf_raw_ask"],
+            "coverage": row["coverage"],
+            "bad_critical": row["bad_critical"],
+            "counts": slot_counts(row["slot_count"]),
+            "slot_mask": got["slot_mask"],
+            "touched": got["touched"],
+            "rebuilding": got["rebuilding"],
+        }
+        for key, value in expected.items():
+            self.check(result[key] == value, f"background response: {key} is {result[key]}, model {value}")
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                continue
+
+            # Check the epoch report against what is in flight
+            busy = int(dut.busy.value)
+            expected_busy = 0
+            for _, _, epoch in self.expected_evals:
+                expected_busy |= 1 << epoch
+            self.check(busy == expected_busy, f"busy {busy:04b}, expected {expected_busy:04b}")
+
+            # Take handshakes in acceptance order
+            taken = [channel for channel in (self.upd, self.fix, self.bg) if channel.taken()]
+            self.check(len(taken) <= 1, "two inputs taken in one cycle")
+            if self.upd.taken():
+                item = self.upd.current
+                self.expected_evals.append((self.model.update(item), self.cycle, item["order"]["epoch"]))
+                self.upd.current = None
+            if self.fix.taken():
+                item = self.fix.current
+                self.expected_evals.append((self.model.fix(item, self.epoch), self.cycle, self.epoch))
+                self.fix.current = None
+            if self.bg.taken():
+                self.expected_rsps.append(self.model.background(self.bg.current))
+                self.bg_waits.append(self.cycle - self.bg_started)
+                self.bg.current = None
+                self.bg_started = None
+
+            if int(dut.eval_valid.value) and int(dut.eval_ready.value):
+                self.check(self.expected_evals, "evaluation with no update")
+                expected, accepted, _ = self.expected_evals.popleft()
+                self.compare_eval(int(dut.eval_data.value), expected)
+                self.latencies.append(self.cycle - accepted)
+                self.evals += 1
+                self.last_progress = self.cycle
+            if int(dut.bg_rsp_valid.value):
+                self.check(self.expected_rsps, "background response with no request")
+                self.compare_rsp(int(dut.bg_rsp_data.value), self.expected_rsps.popleft())
+                self.rsps += 1
+                self.last_progress = self.cycle
+
+            # Release slots only while nothing is in flight
+            dut.slot_release.value = 0
+            idle = not self.expected_evals and not self.expected_rsps and self.upd.current is None \
+                and self.fix.current is None and self.bg.current is None
+            if self.release_request and idle:
+                dut.slot_release.value = self.release_request
+                self.model.release(self.release_request)
+                self.release_request = 0
+
+            # Drive the next cycle
+            self.upd.drive(self.rng, allowed=not self.release_request)
+            self.fix.drive(self.rng, allowed=not self.release_request)
+            self.bg.drive(self.rng, allowed=not self.release_request)
+            if self.bg.current is not None and self.bg_started is None:
+                self.bg_started = self.cycle
+            dut.eval_ready.value = int(self.rng.random() < self.eval_ready_rate)
+            dut.epoch.value = self.epoch
+
+    def busy_inputs(self):
+        return any(channel.queue or channel.current is not None for channel in (self.upd, self.fix, self.bg))
+
+    async def drain(self, label):
+        start = self.cycle
+        self.last_progress = self.cycle
+        while self.busy_inputs() or self.expected_evals or self.expected_rsps or self.release_request:
+            await RisingEdge(self.dut.clk)
+            if self.cycle - self.last_progress > WATCHDOG:
+                raise AssertionError(f"{label}: no progress for {WATCHDOG} cycles")
+        log(self.dut, f"{label}: drained in {self.cycle - start} cycles, {self.evals} evaluations, "
+                      f"{self.rsps} background responses so far")
+
+    async def read_all(self, label):
+        for row in range(ROWS):
+            self.bg.queue.append({"op": BG_READ, "row": row})
+        await self.drain(label)
+
+
+def basket_of(row):
+    return row * BANKS + BANK
+
+
+def random_update(rng, basket, kind=UPD_TICK, spec=False, slot=0, epoch=0, tag=0, etf=False, big=True):
+    limit = (1 << 64) if big else (1 << 40)
+    return {
+        "kind": kind,
+        "basket": basket,
+        "etf": int(etf),
+        "prod_bid": rng.randrange(-limit, limit),
+        "prod_ask": rng.randrange(-limit, limit),
+        "raw_bid": rng.randrange(1 << 32),
+        "raw_ask": rng.randrange(1 << 32),
+        "cov": rng.randrange(-(1 << 32), 1 << 32),
+        "crit": rng.choice((-1, 0, 1)),
+        "order": {"spec": int(spec), "slot": slot, "epoch": epoch, "tag": tag},
+    }
+
+
+def random_fix(rng, basket, etf_write=None):
+    return {
+        "basket": basket,
+        "d_nav_bid": rng.randrange(1 << ACC_BITS),
+        "d_nav_ask": rng.randrange(1 << ACC_BITS),
+        "d_coverage": rng.randrange(1 << 48),
+        "d_bad_critical": rng.randrange(1 << 16),
+        "etf_write": rng.randrange(2) if etf_write is None else int(etf_write),
+        "etf_scaled_bid": rng.randrange(1 << 64),
+        "etf_scaled_ask": rng.randrange(1 << 64),
+        "etf_raw_bid": rng.randrange(1 << 32),
+        "etf_raw_ask": rng.randrange(1 << 32),
+        "rebuild_clear": rng.randrange(2),
+    }
+
+
+async def start(dut, seed):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = BankBench(dut, seed)
+    for name, channel in (("upd", bench.upd), ("fix", bench.fix), ("bg", bench.bg)):
+        width = len(channel.data)
+        assert width == channel.layout.width, f"{name} layout is {channel.layout.width} bits, port {width}"
+    assert len(dut.eval_data) == EVAL.width and len(dut.bg_rsp_data) == BG_RSP.width
+    await bench.reset()
+    cocotb.start_soon(bench.run())
+    await bench.wait_init()
+    log(dut, "reset sweep done")
+    return bench
+
+
+@cocotb.test()
+async def test_same_basket_every_distance(dut):
+    """Eight back-to-back updates of one basket, then every pipeline distance with other baskets between."""
+    bench = await start(dut, 11)
+    rng = bench.rng
+    target = basket_of(5)
+    for _ in range(8):
+        bench.upd.queue.append(random_update(rng, target))
+    await bench.drain("eight in a row")
+    check_latency = [lat for lat in bench.latencies if lat != 3]
+    assert not check_latency, f"latency with no backpressure must be 3 cycles, saw {sorted(set(check_latency))}"
+    for distance in range(1, 7):
+        for _ in range(6):
+            bench.upd.queue.append(random_update(rng, target))
+            for other in range(distance - 1):
+                bench.upd.queue.append(random_update(rng, basket_of((6 + other) % ROWS)))
+        await bench.drain(f"distance {distance}")
+    bench.eval_ready_rate = 0.6
+    for distance in range(1, 7):
+        for _ in range(8):
+            bench.upd.queue.append(random_update(rng, target))
+            for other in range(distance - 1):
+                bench.upd.queue.append(random_update(rng, basket_of(other % 3)))
+        await bench.drain(f"distance {distance} with resolver backpressure")
+    bench.eval_ready_rate = 1.0
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_random_addresses(dut):
+    """Random basket sequences, narrow and wide, with gaps, fixes, background reads and backpressure."""
+    bench = await start(dut, 23)
+    rng = bench.rng
+    for phase, (width, rate, ready) in enumerate(((2, 1.0, 1.0), (4, 0.7, 0.8), (16, 0.9, 0.5), (128, 1.0, 0.9))):
+        bench.upd.rate = rate
+        bench.eval_ready_rate = ready
+        rows = rng.sample(range(ROWS), width)
+        for _ in range(600):
+            choice = rng.random()
+            basket = basket_of(rng.choice(rows))
+            bench.epoch = rng.randrange(4)
+            if choice < 0.05:
+                bench.fix.queue.append(random_fix(rng, basket))
+            elif choice < 0.08:
+                bench.bg.queue.append({"op": rng.choice((BG_READ, BG_READ_UNTOUCH, BG_SET_REBUILD)),
+                                       "row": basket // BANKS, "rebuilding": rng.randrange(2)})
+            else:
+                kind = rng.choice((UPD_TICK, UPD_TICK, UPD_STATUS, UPD_UNDO))
+                bench.upd.queue.append(random_update(rng, basket, kind=kind, spec=rng.random() < 0.3,
+                                                     slot=rng.randrange(SLOTS), epoch=rng.randrange(4),
+                                                     tag=rng.randrange(256), etf=rng.random() < 0.2))
+        await bench.drain(f"phase {phase}: {width} baskets")
+    bench.release_request = 0x5A
+    await bench.drain("slot release")
+    bench.eval_ready_rate = 1.0
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_short_leg_through_zero(dut):
+    """A short leg drives the NAV through zero, then through the wrap at the ends of the 80-bit range."""
+    bench = await start(dut, 37)
+    rng = bench.rng
+    target = basket_of(9)
+    bench.bg.queue.append({"op": BG_INIT, "row": 9, "cash": 3 * 10**12, "bad_critical": 1})
+    await bench.drain("init with cash")
+    weight = -250_000
+    for step in range(40):
+        delta = rng.randrange(1, 1 << 24)
+        update = random_update(rng, target)
+        update["prod_bid"] = weight * delta
+        update["prod_ask"] = weight * (delta + 100)
+        update["etf"] = 0
+        bench.upd.queue.append(update)
+    await bench.drain("short leg through zero")
+    assert to_signed(bench.model.rows[9].nav_bid, ACC_BITS) < 0, "the short leg did not take the NAV below zero"
+    top = (1 << (ACC_BITS - 1)) - 1
+    for start_value in (top - (1 << 63), -top + (1 << 63)):
+        bench.bg.queue.append({"op": BG_INIT, "row": 9, "cash": 0, "bad_critical": 0})
+        await bench.drain("init")
+        fix = random_fix(rng, target, etf_write=False)
+        fix.update({"d_nav_bid": to_unsigned(start_value, ACC_BITS), "d_nav_ask": to_unsigned(start_value, ACC_BITS),
+                    "d_coverage": 0, "d_bad_critical": 0, "rebuild_clear": 0})
+        bench.fix.queue.append(fix)
+        await bench.drain("start near the end of the range")
+        sign = 1 if start_value > 0 else -1
+        for _ in range(12):
+            update = random_update(rng, target)
+            update["prod_bid"] = sign * rng.randrange(1 << 62, 1 << 64)
+            update["prod_ask"] = -update["prod_bid"]
+            update["etf"] = 0
+            bench.upd.queue.append(update)
+        await bench.drain(f"wrap from {start_value:#x}")
+        final = to_signed(bench.model.rows[9].nav_bid, ACC_BITS)
+        assert (final < 0) == (start_value > 0), "the NAV did not wrap at the end of the range"
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_corrections_race_updates(dut):
+    """Fixes mixed into back-to-back updates of the same basket, with the touched flag cleared and set."""
+    bench = await start(dut, 41)
+    rng = bench.rng
+    rows = [3, 4]
+    for rnd in range(30):
+        row = rng.choice(rows)
+        basket = basket_of(row)
+        bench.bg.queue.append({"op": BG_READ_UNTOUCH, "row": row})
+        await bench.drain(f"round {rnd}: untouch")
+        pattern = rng.choice(("fix-first", "update-first", "interleaved"))
+        if pattern == "fix-first":
+            bench.fix.queue.append(random_fix(rng, basket, etf_write=True))
+            bench.upd.queue.extend(random_update(rng, basket, etf=rng.random() < 0.5) for _ in range(3))
+        elif pattern == "update-first":
+            bench.upd.queue.extend(random_update(rng, basket, etf=True) for _ in range(2))
+            bench.fix.queue.append(random_fix(rng, basket, etf_write=True))
+        else:
+            bench.upd.queue.extend(random_update(rng, basket) for _ in range(6))
+            bench.fix.queue.extend(random_fix(rng, basket) for _ in range(3))
+        bench.bg.queue.append({"op": BG_SET_REBUILD, "row": row, "rebuilding": 1})
+        bench.fix.queue.append(random_fix(rng, basket, etf_write=True))
+        bench.bg.queue.append({"op": BG_READ, "row": row})
+        await bench.drain(f"round {rnd}: {pattern}")
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_background_under_traffic(dut):
+    """Background requests against a saturated update input take the forced bubble."""
+    bench = await start(dut, 53)
+    rng = bench.rng
+    for _ in range(1500):
+        bench.upd.queue.append(random_update(rng, basket_of(rng.randrange(4)), big=False))
+    for index in range(12):
+        bench.bg.queue.append({"op": rng.choice((BG_READ, BG_READ_UNTOUCH)), "row": rng.randrange(4)})
+    bench.bg.queue.append({"op": BG_INIT, "row": 2, "cash": -7, "bad_critical": 3, "rebuilding": 1})
+    await bench.drain("background under saturated updates")
+    longest = max(bench.bg_waits)
+    log(dut, f"background waits: longest {longest} cycles over {len(bench.bg_waits)} requests")
+    assert longest <= 66, f"background request waited {longest} cycles"
+    assert max(bench.bg_waits) >= 60, "the update input never held a background request off"
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_slot_counts(dut):
+    """Speculative ticks and their undos keep per-slot counts, reset on the first set after a release."""
+    bench = await start(dut, 61)
+    rng = bench.rng
+    basket = basket_of(7)
+    for slot in (1, 6):
+        for _ in range(5):
+            bench.upd.queue.append(random_update(rng, basket, spec=True, slot=slot, big=False))
+        bench.upd.queue.append(random_update(rng, basket, kind=UPD_STATUS, spec=True, slot=slot, big=False))
+    for _ in range(5):
+        bench.upd.queue.append(random_update(rng, basket, kind=UPD_UNDO, spec=True, slot=1, big=False))
+    for _ in range(3):
+        bench.upd.queue.append(random_update(rng, basket, kind=UPD_UNDO, spec=True, slot=6, big=False))
+    await bench.drain("ticks and undos")
+    bench.release_request = (1 << 1) | (1 << 6)
+    await bench.drain("release")
+    bench.upd.queue.append(random_update(rng, basket, spec=True, slot=6, big=False))
+    bench.upd.queue.append(random_update(rng, basket, big=False))
+    await bench.drain("reuse of slot 6")
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset while updates flow, an update offered in the first cycle after reset, then a clean bank."""
+    bench = await start(dut, 71)
+    rng = bench.rng
+    for _ in range(200):
+        bench.upd.queue.append(random_update(rng, basket_of(rng.randrange(ROWS))))
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+    bench.running = False
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for channel in (bench.upd, bench.fix, bench.bg):
+        channel.valid.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    log(dut, "reset asserted in mid-traffic")
+
+    bench = BankBench(dut, 72)
+    first = random_update(bench.rng, basket_of(0))
+    dut.upd_valid.value = 1
+    dut.upd_data.value = UPD.pack(first)
+    dut.rst_n.value = 1
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.upd_ready.value):
+            assert int(dut.init_done.value), "update taken before the reset sweep ended"
+            break
+        waited += 1
+        assert waited < 400, "update offered after reset was never taken"
+    log(dut, f"first update taken {waited} cycles after reset")
+    bench.upd.current = first
+    bench.expected_evals.append((bench.model.update(first), bench.cycle, 0))
+    bench.upd.current = None
+    dut.upd_valid.value = 0
+    cocotb.start_soon(bench.run())
+    for _ in range(100):
+        bench.upd.queue.append(random_update(bench.rng, basket_of(bench.rng.randrange(ROWS))))
+    await bench.read_all("read after reset")
+    bench.running = False

@@ -1,0 +1,98 @@
+"""Bit layouts of the bank and resolver structures, packed as in the shared package (first field highest)."""
+
+SLOTS = 8
+ACC_BITS = 80
+COV_BITS = 48
+CRIT_BITS = 16
+SLOT_COUNT_BITS = 6
+
+UPD_TICK, UPD_UNDO, UPD_STATUS, UPD_FIX = range(4)
+SLOT_FREE, SLOT_SPEC, SLOT_COMMIT, SLOT_KILL = range(4)
+BG_READ, BG_READ_UNTOUCH, BG_INIT, BG_SET_REBUILD = range(4)
+MSG_TRIGGER, MSG_COMMIT, MSG_KILL = range(3)
+SIDE_BUY, SIDE_SELL = range(2)
+HOST_READ, HOST_WRITE = range(2)
+TBL_BASKET = 5
+EV_OUT_TRIGGER, EV_OUT_COMMIT, EV_OUT_KILL, EV_OUT_BLOCKED = range(4)
+
+
+def to_unsigned(value, bits):
+    return value & ((1 << bits) - 1)
+
+
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Layout:
+    """A packed struct: fields listed from the most significant down."""
+
+    def __init__(self, *fields):
+        self.fields = []
+        for name, width in fields:
+            if isinstance(width, Layout):
+                self.fields.append((name, width.width, width))
+            else:
+                self.fields.append((name, width, None))
+        self.width = sum(width for _, width, _ in self.fields)
+
+    def pack(self, values=None, **kwargs):
+        values = dict(values or {}, **kwargs)
+        word = 0
+        for name, width, sub in self.fields:
+            value = values.get(name, 0)
+            if sub is not None and isinstance(value, dict):
+                value = sub.pack(value)
+            word = (word << width) | to_unsigned(value, width)
+        return word
+
+    def unpack(self, word):
+        values = {}
+        shift = self.width
+        for name, width, sub in self.fields:
+            shift -= width
+            value = (word >> shift) & ((1 << width) - 1)
+            values[name] = sub.unpack(value) if sub is not None else value
+        return values
+
+
+ORDER = Layout(("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8))
+
+UPD = Layout(("kind", 2), ("basket", 10), ("etf", 1), ("prod_bid", 65), ("prod_ask", 65), ("raw_bid", 32),
+             ("raw_ask", 32), ("cov", 33), ("crit", 2), ("order", ORDER))
+
+FIX = Layout(("basket", 10), ("d_nav_bid", 80), ("d_nav_ask", 80), ("d_coverage", 48), ("d_bad_critical", 16),
+             ("etf_write", 1), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
+             ("etf_raw_ask", 32), ("rebuild_clear", 1))
+
+EVAL = Layout(("kind", 2), ("basket", 10), ("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80),
+              ("nav_ask_carry", 80), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
+              ("etf_raw_ask", 32), ("coverage", 48), ("bad_critical", 16), ("slot_mask", 8),
+              ("slot_pending", 8), ("rebuilding", 1), ("order", ORDER))
+
+ROW = Layout(("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
+             ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
+             ("coverage", 48), ("bad_critical", 16), ("slot_count", 48))
+
+BG_REQ = Layout(("op", 2), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1))
+
+BG_RSP = Layout(("row", ROW), ("slot_mask", 8), ("touched", 1), ("rebuilding", 1))
+
+TRIG = Layout(("kind", 2), ("tag", 8), ("basket", 10), ("side", 1), ("reserved", 11), ("price", 32))
+
+BASKET_CFG = Layout(("enable", 1), ("buy_threshold", 64), ("sell_threshold", 64), ("coverage_threshold", 48))
+
+HOST_REQ = Layout(("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
+
+HOST_RSP = Layout(("error", 1), ("rdata", 192))
+
+
+def slot_counts(word):
+    """Split the packed per-slot counts (slot 0 in the low bits)."""
+    return [(word >> (SLOT_COUNT_BITS * slot)) & ((1 << SLOT_COUNT_BITS) - 1) for slot in range(SLOTS)]
+
+
+def nav_value(total_sum, total_carry):
+    """Signed value of a carry-save accumulator pair."""
+    return to_signed(total_sum + total_carry, ACC_BITS)

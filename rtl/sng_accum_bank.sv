@@ -1,0 +1,357 @@
+// Accumulator bank
+
+module sng_accum_bank
+  import sng_pkg::*;
+  import sng_bank_pkg::*;
+#(
+    parameter int unsigned BANK = 0
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+           sng_ctl_if.unit   ctl,
+           sng_stream_if.dst upd_in,
+           sng_stream_if.dst fix_in,
+           sng_bg_if.bank    bg,
+           sng_stream_if.src eval_out,
+           sng_drain_if.unit drain,
+    output logic             init_done
+);
+
+  localparam int unsigned ROW_BITS = $bits(acc_row_t);
+  localparam int unsigned BG_WAIT_LIMIT = 64;
+  localparam int unsigned BG_WAIT_W = $clog2(BG_WAIT_LIMIT + 1);
+
+  upd_t    upd;
+  fix_t    fix;
+  bg_req_t bg_req;
+
+  assign upd    = upd_in.data;
+  assign fix    = fix_in.data;
+  assign bg_req = bg.req;
+
+  // Reset sweep
+  logic [ROW_W-1:0] sweep_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_row <= '0;
+      init_done <= 1'b0;
+    end else if (!init_done) begin
+      sweep_row <= sweep_row + 1'b1;
+      if (sweep_row == ROW_W'(BANK_ROWS - 1)) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // Pipeline stages
+  logic                     p0_valid;
+  bank_op_t                 p0_op;
+  logic                     p1_valid;
+  bank_op_t                 p1_op;
+  logic                     p2_valid;
+  bank_result_t             p2;
+  logic                     p3_valid;
+  logic         [ROW_W-1:0] p3_row;
+  acc_row_t                 p3_value;
+  logic                     advance;
+
+  // Hold everything while the resolver refuses an evaluation
+  assign advance = !(p2_valid && p2.evaluate && !eval_out.ready);
+
+  // Input choice
+  logic                 fix_turn;
+  logic [BG_WAIT_W-1:0] bg_wait;
+  logic                 bg_force;
+  logic                 upd_take;
+  logic                 fix_take;
+  logic                 bg_take;
+
+  assign bg_force = (bg_wait == BG_WAIT_W'(BG_WAIT_LIMIT));
+
+  assign upd_in.ready = init_done && advance && !bg_force && !(fix_in.valid && fix_turn);
+  assign fix_in.ready = init_done && advance && !bg_force && (fix_turn || !upd_in.valid);
+  assign bg.req_ready = init_done && advance && (bg_force || (!upd_in.valid && !fix_in.valid));
+
+  assign upd_take = upd_in.valid && upd_in.ready;
+  assign fix_take = fix_in.valid && fix_in.ready;
+  assign bg_take = bg.req_valid && bg.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fix_turn <= 1'b1;
+      bg_wait  <= '0;
+    end else begin
+      if (fix_take) begin
+        fix_turn <= 1'b0;
+      end else if (upd_take) begin
+        fix_turn <= 1'b1;
+      end
+
+      if (bg_take) begin
+        bg_wait <= '0;
+      end else if (bg.req_valid && !bg_force) begin
+        bg_wait <= bg_wait + 1'b1;
+      end
+    end
+  end
+
+  // Bring the chosen request into the common form
+  bank_op_t in_op;
+
+  always_comb begin
+    in_op = '0;
+    if (bg_take) begin
+      unique case (bg_req.op)
+        BG_READ:         in_op.op = OP_READ;
+        BG_READ_UNTOUCH: in_op.op = OP_READ_UNTOUCH;
+        BG_INIT:         in_op.op = OP_INIT;
+        default:         in_op.op = OP_SET_REBUILD;
+      endcase
+      in_op.basket         = {bg_req.row, BANK_W'(BANK)};
+      in_op.d_nav_bid      = ACC_W'($signed(bg_req.cash));
+      in_op.d_nav_ask      = ACC_W'($signed(bg_req.cash));
+      in_op.d_bad_critical = bg_req.bad_critical;
+      in_op.rebuilding     = bg_req.rebuilding;
+      in_op.order.epoch    = ctl.epoch;
+    end else if (fix_take) begin
+      in_op.op             = OP_FIX;
+      in_op.kind           = UPD_FIX;
+      in_op.basket         = fix.basket;
+      in_op.d_nav_bid      = fix.d_nav_bid;
+      in_op.d_nav_ask      = fix.d_nav_ask;
+      in_op.d_coverage     = fix.d_coverage;
+      in_op.d_bad_critical = fix.d_bad_critical;
+      in_op.etf_write      = fix.etf_write;
+      in_op.etf_scaled_bid = fix.etf_scaled_bid;
+      in_op.etf_scaled_ask = fix.etf_scaled_ask;
+      in_op.etf_raw_bid    = fix.etf_raw_bid;
+      in_op.etf_raw_ask    = fix.etf_raw_ask;
+      in_op.rebuild_clear  = fix.rebuild_clear;
+      in_op.order.epoch    = ctl.epoch;
+    end else begin
+      in_op.op             = OP_UPDATE;
+      in_op.kind           = upd.kind;
+      in_op.basket         = upd.basket;
+      in_op.d_coverage     = COV_W'($signed(upd.cov));
+      in_op.d_bad_critical = CRIT_W'($signed(upd.crit));
+      in_op.order          = upd.order;
+      // ETF entries overwrite the quote fields and leave the NAV alone
+      if (upd.etf) begin
+        in_op.etf_write      = (upd.kind == UPD_TICK) || (upd.kind == UPD_UNDO);
+        in_op.etf_scaled_bid = SCALED_W'(upd.prod_bid);
+        in_op.etf_scaled_ask = SCALED_W'(upd.prod_ask);
+        in_op.etf_raw_bid    = upd.raw_bid;
+        in_op.etf_raw_ask    = upd.raw_ask;
+      end else begin
+        in_op.d_nav_bid = ACC_W'($signed(upd.prod_bid));
+        in_op.d_nav_ask = ACC_W'($signed(upd.prod_ask));
+      end
+    end
+  end
+
+  // Stage 0: row read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p0_valid <= 1'b0;
+    end else if (advance) begin
+      p0_valid <= upd_take || fix_take || bg_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      p0_op <= in_op;
+    end
+  end
+
+  acc_row_t             ram_rd_data;
+  acc_row_t             ram_wr_data;
+  logic                 ram_wr_en;
+  logic     [ROW_W-1:0] ram_wr_addr;
+
+  assign ram_wr_en   = !init_done || (p2_valid && p2.write && advance);
+  assign ram_wr_addr = init_done ? basket_row(p2.basket) : sweep_row;
+  assign ram_wr_data = init_done ? p2.row : '0;
+
+  sng_ram_1r1w #(
+      .DEPTH(BANK_ROWS),
+      .WIDTH(ROW_BITS)
+  ) u_rows (
+      .clk    (clk),
+      .rd_en  (p0_valid && advance),
+      .rd_addr(basket_row(p0_op.basket)),
+      .rd_data(ram_rd_data),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data)
+  );
+
+  // Stage 1: merge with the rows still in flight, then apply
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+    end else if (advance) begin
+      p1_valid <= p0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      p1_op <= p0_op;
+    end
+  end
+
+  logic     [ROW_W-1:0] p1_row;
+  acc_row_t             current;
+
+  assign p1_row = basket_row(p1_op.basket);
+
+  // The read missed the two newer accesses: the one in stage 2 and the one written at the read's own edge
+  always_comb begin
+    current = ram_rd_data;
+    if (p3_valid && (p3_row == p1_row)) begin
+      current = p3_value;
+    end
+    if (p2_valid && (basket_row(p2.basket) == p1_row)) begin
+      current = p2.row;
+    end
+  end
+
+  // Per-basket flags
+  logic     [BANK_ROWS-1:0][SLOTS-1:0] slot_mask;
+  logic     [BANK_ROWS-1:0]            touched;
+  logic     [BANK_ROWS-1:0]            rebuilding;
+  logic     [    SLOTS-1:0]            mask_now;
+  acc_row_t                            next_row;
+  logic     [    SLOTS-1:0]            next_mask;
+  logic     [    SLOTS-1:0]            next_pending;
+  logic                                next_touched;
+  logic                                next_rebuilding;
+
+  assign mask_now = slot_mask[p1_row] & ~ctl.slot_release;
+
+  sng_accum_update u_update (
+      .op            (p1_op),
+      .row_in        (current),
+      .mask_in       (mask_now),
+      .touched_in    (touched[p1_row]),
+      .rebuilding_in (rebuilding[p1_row]),
+      .row_out       (next_row),
+      .mask_out      (next_mask),
+      .pending_out   (next_pending),
+      .touched_out   (next_touched),
+      .rebuilding_out(next_rebuilding)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_mask  <= '0;
+      touched    <= '0;
+      rebuilding <= '0;
+    end else begin
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        slot_mask[row] <= slot_mask[row] & ~ctl.slot_release;
+      end
+      if (p1_valid && advance) begin
+        slot_mask[p1_row]  <= next_mask;
+        touched[p1_row]    <= next_touched;
+        rebuilding[p1_row] <= next_rebuilding;
+      end
+    end
+  end
+
+  // Stage 2: write back, evaluation out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid <= 1'b0;
+    end else if (advance) begin
+      p2_valid <= p1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      p2.evaluate     <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_FIX);
+      p2.background   <= (p1_op.op != OP_UPDATE) && (p1_op.op != OP_FIX);
+      p2.write        <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_FIX) || (p1_op.op == OP_INIT);
+      p2.kind         <= p1_op.kind;
+      p2.basket       <= p1_op.basket;
+      p2.order        <= p1_op.order;
+      p2.row          <= next_row;
+      p2.slot_mask    <= next_mask;
+      p2.slot_pending <= next_pending;
+      p2.touched      <= touched[p1_row];
+      p2.rebuilding   <= next_rebuilding;
+    end
+  end
+
+  // Keep the row written at the last edge for the next read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p3_valid <= 1'b0;
+    end else if (advance) begin
+      p3_valid <= p2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      p3_row   <= basket_row(p2.basket);
+      p3_value <= p2.row;
+    end
+  end
+
+  eval_t eval;
+
+  always_comb begin
+    eval.kind           = p2.kind;
+    eval.basket         = p2.basket;
+    eval.nav_bid_sum    = p2.row.nav_bid_sum;
+    eval.nav_bid_carry  = p2.row.nav_bid_carry;
+    eval.nav_ask_sum    = p2.row.nav_ask_sum;
+    eval.nav_ask_carry  = p2.row.nav_ask_carry;
+    eval.etf_scaled_bid = p2.row.etf_scaled_bid;
+    eval.etf_scaled_ask = p2.row.etf_scaled_ask;
+    eval.etf_raw_bid    = p2.row.etf_raw_bid;
+    eval.etf_raw_ask    = p2.row.etf_raw_ask;
+    eval.coverage       = p2.row.coverage;
+    eval.bad_critical   = p2.row.bad_critical;
+    eval.slot_mask      = p2.slot_mask;
+    eval.slot_pending   = p2.slot_pending;
+    eval.rebuilding     = p2.rebuilding;
+    eval.order          = p2.order;
+  end
+
+  assign eval_out.valid = p2_valid && p2.evaluate;
+  assign eval_out.data  = eval;
+
+  // Background response
+  always_comb begin
+    bg.rsp_valid      = p2_valid && p2.background;
+    bg.rsp.row        = p2.row;
+    bg.rsp.slot_mask  = p2.slot_mask;
+    bg.rsp.touched    = p2.touched;
+    bg.rsp.rebuilding = p2.rebuilding;
+  end
+
+  // Work held per epoch
+  always_comb begin
+    drain.busy = '0;
+    if (p0_valid && (p0_op.op == OP_UPDATE || p0_op.op == OP_FIX)) begin
+      drain.busy[p0_op.order.epoch] = 1'b1;
+    end
+    if (p1_valid && (p1_op.op == OP_UPDATE || p1_op.op == OP_FIX)) begin
+      drain.busy[p1_op.order.epoch] = 1'b1;
+    end
+    if (p2_valid && p2.evaluate) begin
+      drain.busy[p2.order.epoch] = 1'b1;
+    end
+  end
+
+  assign drain.inhibit_valid = 1'b0;
+  assign drain.inhibit_epoch = '0;
+  assign drain.sweep_done    = 1'b0;
+  assign drain.sweep_token   = '0;
+
+endmodule
