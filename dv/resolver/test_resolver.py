@@ -1,0 +1,711 @@
+"""Resolver tests against the reference model."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from bank_types import (ACC_BITS, BASKET_CFG, EVAL, EV_OUT_BLOCKED, EV_OUT_COMMIT, EV_OUT_KILL, EV_OUT_TRIGGER,
+                        HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, MSG_COMMIT, MSG_KILL, MSG_TRIGGER, SLOTS,
+                        SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_BASKET, TRIG, UPD_FIX, UPD_STATUS, UPD_TICK,
+                        UPD_UNDO, to_unsigned)
+from resolver_model import BANKS, ResolverModel
+
+WATCHDOG = 3000
+ROWS = 128
+
+
+def log(dut, text):
+    dut._log.info(text)
+
+
+def make_eval(rng, basket, nav_bid=0, nav_ask=0, scaled_bid=0, scaled_ask=0, raw_bid=0, raw_ask=0, coverage=1000,
+              bad_critical=0, mask=0, pending=0, rebuilding=0, kind=UPD_TICK, spec=0, slot=0, epoch=0, tag=0):
+    """An evaluation with each NAV split into a random carry-save pair."""
+    bid_sum = rng.randrange(1 << ACC_BITS)
+    ask_sum = rng.randrange(1 << ACC_BITS)
+    return {
+        "kind": kind, "basket": basket,
+        "nav_bid_sum": bid_sum, "nav_bid_carry": to_unsigned(nav_bid - bid_sum, ACC_BITS),
+        "nav_ask_sum": ask_sum, "nav_ask_carry": to_unsigned(nav_ask - ask_sum, ACC_BITS),
+        "etf_scaled_bid": to_unsigned(scaled_bid, 64), "etf_scaled_ask": to_unsigned(scaled_ask, 64),
+        "etf_raw_bid": to_unsigned(raw_bid, 32), "etf_raw_ask": to_unsigned(raw_ask, 32),
+        "coverage": coverage, "bad_critical": to_unsigned(bad_critical, 16),
+        "slot_mask": mask, "slot_pending": pending, "rebuilding": rebuilding,
+        "order": {"spec": spec, "slot": slot, "epoch": epoch, "tag": tag},
+    }
+
+
+def buy_eval(rng, basket, fire=True, **kwargs):
+    """Buy condition true (NAV bid 1,000 over the scaled ask) or false, sell condition false."""
+    scaled = rng.randrange(10**9, 10**12)
+    nav_bid = scaled + (1000 if fire else -1000)
+    kwargs.setdefault("raw_ask", rng.randrange(1, 1 << 31))
+    kwargs.setdefault("raw_bid", rng.randrange(1, 1 << 31))
+    return make_eval(rng, basket, nav_bid=nav_bid, nav_ask=scaled * 4, scaled_ask=scaled, scaled_bid=scaled,
+                     **kwargs)
+
+
+class ResolverBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = ResolverModel()
+        self.lanes = [deque() for _ in range(BANKS)]
+        self.current = [None] * BANKS
+        self.eval_rate = 1.0
+        self.verdicts = deque()
+        self.verdict_current = None
+        self.host = deque()
+        self.host_current = None
+        self.host_responses = deque()
+        self.tready_rate = 1.0
+        self.slot_state = [SLOT_FREE] * SLOTS
+        self.inhibit = 0
+        self.trigger_enable = 1
+        self.expected = [deque() for _ in range(BANKS)]
+        self.expected_verdicts = deque()
+        self.sent_tags = deque()
+        self.cycle = 0
+        self.last_accept = -100
+        self.last_progress = 0
+        self.accept_cycle = {}
+        self.latencies = []
+        self.stall_cycles = 0
+        self.counts = {"trigger": 0, "commit": 0, "kill": 0, "blocked": 0}
+        self.outputs = []
+        self.running = True
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.apply_controls()
+        dut.eval_valid.value = 0
+        dut.verdict_valid.value = 0
+        dut.host_req_valid.value = 0
+        dut.m_trig_tready.value = 1
+        dut.slot_release.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def apply_controls(self):
+        dut = self.dut
+        dut.slot_state.value = sum(state << (2 * slot) for slot, state in enumerate(self.slot_state))
+        dut.inhibit.value = self.inhibit
+        dut.trigger_enable.value = self.trigger_enable
+
+    async def wait_init(self):
+        for _ in range(400):
+            await RisingEdge(self.dut.clk)
+            if int(self.dut.init_done.value):
+                return
+        raise AssertionError("init sweep did not finish")
+
+    def outstanding(self):
+        return any(self.expected) or self.expected_verdicts
+
+    def pending_inputs(self):
+        return (any(self.lanes) or any(item is not None for item in self.current) or self.verdicts
+                or self.verdict_current is not None or self.host or self.host_current is not None)
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                continue
+
+            # Epochs of triggers still to leave must show as busy, and nothing may show once all is out
+            busy = int(dut.busy.value)
+            need = 0
+            for lane in self.expected:
+                for message, epoch in lane:
+                    need |= 1 << epoch
+            assert busy & need == need, f"busy {busy:04b} misses epochs {need:04b}"
+            if not need and self.cycle - self.last_accept > 4:
+                assert busy == 0, f"busy {busy:04b} with nothing in flight"
+
+            # Settle provisional arms as the slot states change, then take evaluations
+            self.model.resolve(self.slot_state)
+            ready = int(dut.eval_ready.value)
+            for lane in range(BANKS):
+                item = self.current[lane]
+                if item is None:
+                    continue
+                if (ready >> lane) & 1:
+                    messages = self.model.evaluate(item, self.slot_state, self.inhibit, self.trigger_enable)
+                    for message in messages:
+                        self.expected[lane].append((message, item["order"]["epoch"]))
+                        self.accept_cycle[id(message)] = self.cycle
+                    self.current[lane] = None
+                    self.last_accept = self.cycle
+                    self.last_progress = self.cycle
+                else:
+                    self.stall_cycles += 1
+
+            if self.verdict_current is not None and int(dut.verdict_ready.value):
+                self.expected_verdicts.append(self.verdict_current)
+                self.verdict_current = None
+
+            if self.host_current is not None and int(dut.host_req_ready.value):
+                if self.host_current.get("config") is not None:
+                    self.model.cfg[self.host_current["addr"]] = self.host_current["config"]
+                self.host_responses.append(self.host_current)
+                self.host_current = None
+            if int(dut.host_rsp_valid.value):
+                assert self.host_responses, "host response with no request"
+                request = self.host_responses.popleft()
+                response = HOST_RSP.unpack(int(dut.host_rsp_data.value))
+                request["check"](response)
+                self.last_progress = self.cycle
+
+            # Output stream
+            if int(dut.trig_sent_valid.value):
+                self.sent_tags.append(int(dut.trig_sent_tag.value))
+            if int(dut.m_trig_tvalid.value) and int(dut.m_trig_tready.value):
+                message = TRIG.unpack(int(dut.m_trig_tdata.value))
+                self.outputs.append(message)
+                self.last_progress = self.cycle
+                if message["kind"] == MSG_TRIGGER:
+                    lane = message["basket"] % BANKS
+                    assert self.expected[lane], f"unexpected trigger {message}"
+                    expected, _ = self.expected[lane].popleft()
+                    assert message == expected, f"trigger {message}, model {expected}"
+                    self.latencies.append(self.cycle - self.accept_cycle.pop(id(expected)))
+                    assert self.sent_tags and self.sent_tags.popleft() == message["tag"], "trigger tag not reported"
+                else:
+                    assert self.expected_verdicts, f"unexpected verdict {message}"
+                    expected = self.expected_verdicts.popleft()
+                    assert message == expected, f"verdict {message}, sent {expected}"
+            events = int(dut.events.value)
+            self.counts["trigger"] += (events >> EV_OUT_TRIGGER) & 1
+            self.counts["commit"] += (events >> EV_OUT_COMMIT) & 1
+            self.counts["kill"] += (events >> EV_OUT_KILL) & 1
+            self.counts["blocked"] += (events >> EV_OUT_BLOCKED) & 1
+
+            # Drive the next cycle
+            valid = 0
+            data = 0
+            for lane in range(BANKS):
+                if self.current[lane] is None and self.lanes[lane] and self.rng.random() < self.eval_rate:
+                    self.current[lane] = self.lanes[lane].popleft()
+                if self.current[lane] is not None:
+                    valid |= 1 << lane
+                    data |= EVAL.pack(self.current[lane]) << (lane * EVAL.width)
+            dut.eval_valid.value = valid
+            dut.eval_data.value = data
+            if self.verdict_current is None and self.verdicts:
+                self.verdict_current = self.verdicts.popleft()
+            dut.verdict_valid.value = int(self.verdict_current is not None)
+            if self.verdict_current is not None:
+                dut.verdict_data.value = TRIG.pack(self.verdict_current)
+            if self.host_current is None and self.host:
+                self.host_current = self.host.popleft()
+            dut.host_req_valid.value = int(self.host_current is not None)
+            if self.host_current is not None:
+                dut.host_req_data.value = HOST_REQ.pack(self.host_current)
+            dut.m_trig_tready.value = int(self.rng.random() < self.tready_rate)
+            self.apply_controls()
+
+    async def drain(self, label):
+        start = self.cycle
+        self.last_progress = self.cycle
+        while self.pending_inputs() or self.outstanding() or self.host_responses or self.cycle - self.last_accept < 6:
+            await RisingEdge(self.dut.clk)
+            if self.cycle - self.last_progress > WATCHDOG:
+                raise AssertionError(f"{label}: no progress for {WATCHDOG} cycles")
+        log(self.dut, f"{label}: done in {self.cycle - start} cycles, {len(self.outputs)} messages out so far")
+
+    def send(self, ev):
+        self.lanes[ev["basket"] % BANKS].append(ev)
+
+    def configure(self, basket, enable=1, buy_threshold=0, sell_threshold=0, coverage_threshold=100):
+        cfg = {"enable": enable, "buy_threshold": to_unsigned(buy_threshold, 64),
+               "sell_threshold": to_unsigned(sell_threshold, 64), "coverage_threshold": coverage_threshold}
+
+        def check(response):
+            assert not response["error"], f"configuration write of basket {basket} refused"
+
+        self.host.append({"op": HOST_WRITE, "table_sel": TBL_BASKET, "addr": basket,
+                          "wdata": BASKET_CFG.pack(cfg), "config": cfg, "check": check})
+
+    def host_read(self, basket, expected_error=False, table_sel=TBL_BASKET):
+        def check(response):
+            assert response["error"] == int(expected_error), f"host read of {basket}: error {response['error']}"
+            if not expected_error:
+                cfg = self.model.config(basket)
+                assert response["rdata"] == BASKET_CFG.pack(cfg), f"host read of basket {basket} differs"
+
+        self.host.append({"op": HOST_READ, "table_sel": table_sel, "addr": basket, "wdata": 0, "check": check})
+
+    def check_counts(self):
+        triggers = sum(1 for message in self.outputs if message["kind"] == MSG_TRIGGER)
+        commits = sum(1 for message in self.outputs if message["kind"] == MSG_COMMIT)
+        kills = sum(1 for message in self.outputs if message["kind"] == MSG_KILL)
+        assert self.counts["trigger"] == triggers, f"trigger events {self.counts['trigger']}, triggers {triggers}"
+        assert self.counts["commit"] == commits and self.counts["kill"] == kills, "verdict events differ"
+        assert self.counts["blocked"] == self.model.blocked, \
+            f"blocked events {self.counts['blocked']}, model {self.model.blocked}"
+
+
+async def start(dut, seed):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = ResolverBench(dut, seed)
+    assert len(dut.eval_data) == BANKS * EVAL.width, "evaluation layout differs from the port"
+    assert len(dut.host_req_data) == HOST_REQ.width and len(dut.m_trig_tdata) == TRIG.width
+    await bench.reset()
+    cocotb.start_soon(bench.run())
+    await bench.wait_init()
+    log(dut, "reset sweep done")
+    return bench
+
+
+def triggers_of(bench, basket):
+    return [message for message in bench.outputs if message["kind"] == MSG_TRIGGER and message["basket"] == basket]
+
+
+@cocotb.test()
+async def test_gates_each_alone(dut):
+    """Each gating condition alone stops a trigger and leaves the arm as it was."""
+    bench = await start(dut, 5)
+    rng = bench.rng
+    basket = 42
+    bench.configure(basket, coverage_threshold=500)
+    await bench.drain("configure")
+
+    bench.send(buy_eval(rng, basket))
+    await bench.drain("baseline")
+    assert len(triggers_of(bench, basket)) == 1, "baseline evaluation did not fire"
+    bench.send(buy_eval(rng, basket, fire=False))
+
+    cases = [
+        ("basket disabled", {}, {"enable": 0}),
+        ("trigger enable off", {}, None),
+        ("rebuilding", {"rebuilding": 1}, {}),
+        ("coverage below threshold", {"coverage": 499}, {}),
+        ("bad critical leg", {"bad_critical": 1}, {}),
+        ("bad critical count negative", {"bad_critical": -1}, {}),
+        ("trigger inhibit", {}, None),
+        ("other slot speculative", {"mask": 0b100}, {}),
+        ("killed slot with count", {"mask": 0b1000, "pending": 0b1000}, {}),
+        ("own slot killed", {"spec": 1, "slot": 5, "mask": 0b100000}, {}),
+        ("undo update", {"kind": UPD_UNDO, "spec": 1, "slot": 5, "mask": 0b100000}, {}),
+        ("status update", {"kind": UPD_STATUS}, {}),
+        ("fix update", {"kind": UPD_FIX}, {}),
+    ]
+    bench.slot_state[2] = SLOT_SPEC
+    bench.slot_state[3] = SLOT_KILL
+    bench.slot_state[5] = SLOT_KILL
+    for name, fields, cfg in cases:
+        before = len(triggers_of(bench, basket))
+        if cfg:
+            bench.configure(basket, coverage_threshold=500, **cfg)
+        if name == "trigger enable off":
+            bench.trigger_enable = 0
+        if name == "trigger inhibit":
+            bench.inhibit = 1
+        await bench.drain(f"{name}: set up")
+        bench.send(buy_eval(rng, basket, **fields))
+        await bench.drain(f"{name}: gated evaluation")
+        assert len(triggers_of(bench, basket)) == before, f"{name}: fired"
+        bench.trigger_enable = 1
+        bench.inhibit = 0
+        if cfg:
+            bench.configure(basket, coverage_threshold=500)
+        await bench.drain(f"{name}: restore")
+        bench.send(buy_eval(rng, basket))
+        await bench.drain(f"{name}: control evaluation")
+        assert len(triggers_of(bench, basket)) == before + 1, f"{name}: arm changed by a gated evaluation"
+        bench.send(buy_eval(rng, basket, fire=False))
+        await bench.drain(f"{name}: re-arm")
+
+    # Threshold boundaries on both sides
+    bench.configure(basket, buy_threshold=-77, sell_threshold=123, coverage_threshold=0)
+    await bench.drain("thresholds")
+    for margin, fires in ((-77, True), (-78, False), (-76, True)):
+        bench.send(make_eval(rng, basket, nav_bid=10**15 + margin, scaled_ask=10**15, nav_ask=10**16, raw_ask=9,
+                             coverage=0))
+        bench.send(make_eval(rng, basket, nav_bid=0, scaled_ask=10**15, nav_ask=10**16, coverage=0))
+    for margin in (123, 122, 124):
+        bench.send(make_eval(rng, basket, nav_ask=-(10**15), scaled_bid=margin - 10**15, scaled_ask=10**18,
+                             raw_bid=11, coverage=0))
+        bench.send(make_eval(rng, basket, nav_ask=10**15, scaled_ask=10**18, coverage=0))
+    await bench.drain("threshold boundaries")
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_margin_exact(dut):
+    """Random carry-save values over the whole range, near the wrap and near each threshold."""
+    bench = await start(dut, 9)
+    rng = bench.rng
+    baskets = list(range(0, 1024, 7))
+    for basket in baskets:
+        bench.configure(basket, buy_threshold=rng.randrange(-(1 << 63), 1 << 63),
+                        sell_threshold=rng.randrange(-(1 << 63), 1 << 63), coverage_threshold=0)
+    await bench.drain("configure")
+    half = 1 << (ACC_BITS - 1)
+    for _ in range(1500):
+        basket = rng.choice(baskets)
+        cfg = bench.model.cfg[basket]
+        buy_threshold = cfg["buy_threshold"] - (1 << 64) if cfg["buy_threshold"] >> 63 else cfg["buy_threshold"]
+        sell_threshold = cfg["sell_threshold"] - (1 << 64) if cfg["sell_threshold"] >> 63 else cfg["sell_threshold"]
+        style = rng.randrange(4)
+        scaled_ask = rng.randrange(-(1 << 63), 1 << 63)
+        scaled_bid = rng.randrange(-(1 << 63), 1 << 63)
+        if style == 0:
+            nav_bid = rng.randrange(-half, half)
+            nav_ask = rng.randrange(-half, half)
+        elif style == 1:
+            nav_bid = rng.choice((half - 1, -half, half - rng.randrange(1 << 64), -half + rng.randrange(1 << 64)))
+            nav_ask = rng.choice((half - 1, -half, half - rng.randrange(1 << 64), -half + rng.randrange(1 << 64)))
+        else:
+            nav_bid = scaled_ask + buy_threshold + rng.choice((-1, 0, 1))
+            nav_ask = scaled_bid - sell_threshold + rng.choice((-1, 0, 1))
+        bench.send(make_eval(rng, basket, nav_bid=nav_bid, nav_ask=nav_ask, scaled_bid=scaled_bid,
+                             scaled_ask=scaled_ask, raw_bid=rng.randrange(1 << 32), raw_ask=rng.randrange(1 << 32),
+                             coverage=rng.randrange(1 << 48), tag=rng.randrange(256), epoch=rng.randrange(4)))
+    bench.eval_rate = 0.8
+    bench.tready_rate = 0.7
+    await bench.drain("random margins")
+    log(dut, f"{len(bench.outputs)} triggers from 1500 evaluations")
+    assert len(bench.outputs) > 200, "too few triggers to exercise the margins"
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_provisional_arming(dut):
+    """Arm changes under a speculative slot are kept on commit and reversed on kill."""
+    bench = await start(dut, 13)
+    rng = bench.rng
+    for basket in range(8):
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+    slot = 4
+    bit = 1 << slot
+
+    async def set_slot(state, label):
+        bench.slot_state[slot] = state
+        await bench.drain(label)
+
+    # A speculative trigger is killed: the real order must still fire
+    for outcome, basket in ((SLOT_KILL, 0), (SLOT_COMMIT, 1)):
+        await set_slot(SLOT_SPEC, "slot opens")
+        bench.send(buy_eval(rng, basket, spec=1, slot=slot, mask=bit, pending=bit, tag=0x40 + basket))
+        await bench.drain("speculative trigger")
+        await set_slot(outcome, "verdict")
+        bench.send(buy_eval(rng, basket, tag=0x10 + basket))
+        await bench.drain("committed tick after the verdict")
+        expected = 2 if outcome == SLOT_KILL else 1
+        assert len(triggers_of(bench, basket)) == expected, \
+            f"basket {basket}: {len(triggers_of(bench, basket))} triggers, expected {expected}"
+        await set_slot(SLOT_FREE, "release")
+
+    # A killed frame re-arms a fired basket: the reversal must stop a second committed order
+    for outcome, basket in ((SLOT_KILL, 2), (SLOT_COMMIT, 3)):
+        bench.send(buy_eval(rng, basket, tag=0x20))
+        await bench.drain("committed trigger")
+        await set_slot(SLOT_SPEC, "slot opens")
+        bench.send(buy_eval(rng, basket, fire=False, spec=1, slot=slot, mask=bit, pending=bit, tag=0x50))
+        await bench.drain("speculative re-arm")
+        await set_slot(outcome, "verdict")
+        bench.send(buy_eval(rng, basket, tag=0x21))
+        await bench.drain("committed tick after the verdict")
+        expected = 1 if outcome == SLOT_KILL else 2
+        assert len(triggers_of(bench, basket)) == expected, \
+            f"basket {basket}: {len(triggers_of(bench, basket))} triggers, expected {expected}"
+        await set_slot(SLOT_FREE, "release")
+
+    # Undo traffic after a kill: blocked while the count is open, re-arms once it closes
+    basket = 4
+    bench.send(buy_eval(rng, basket, tag=0x30))
+    await set_slot(SLOT_SPEC, "slot opens")
+    bench.send(buy_eval(rng, basket, fire=False, spec=1, slot=slot, mask=bit, pending=bit))
+    await set_slot(SLOT_KILL, "kill")
+    bench.send(buy_eval(rng, basket, fire=False, kind=UPD_UNDO, spec=1, slot=slot, mask=bit, pending=bit))
+    bench.send(buy_eval(rng, basket, tag=0x31))
+    bench.send(buy_eval(rng, basket, fire=False, kind=UPD_UNDO, spec=1, slot=slot, mask=bit, pending=0))
+    bench.send(buy_eval(rng, basket, tag=0x32, mask=bit, pending=0))
+    await bench.drain("undo sequence")
+    assert [message["tag"] for message in triggers_of(bench, basket)] == [0x30, 0x32], "undo sequence triggers"
+    await set_slot(SLOT_FREE, "release")
+
+    # A speculative status update whose slot is already killed does not re-arm
+    basket = 5
+    bench.send(buy_eval(rng, basket, tag=0x33))
+    await set_slot(SLOT_KILL, "slot killed")
+    bench.send(buy_eval(rng, basket, fire=False, kind=UPD_STATUS, spec=1, slot=slot, mask=bit, pending=0))
+    bench.send(buy_eval(rng, basket, tag=0x34, mask=bit, pending=0))
+    await bench.drain("status update of a killed slot")
+    assert [message["tag"] for message in triggers_of(bench, basket)] == [0x33], "killed status update re-armed"
+    await set_slot(SLOT_FREE, "release")
+
+    # Random speculative traffic with verdicts at quiet points
+    for round_index in range(40):
+        slots = rng.sample(range(SLOTS), 2)
+        for open_slot in slots:
+            bench.slot_state[open_slot] = SLOT_SPEC
+        await bench.drain("open")
+        for _ in range(12):
+            basket = rng.randrange(8)
+            own = rng.choice(slots + [None])
+            mask = sum(1 << s for s in slots if rng.random() < 0.5)
+            if own is not None:
+                mask |= 1 << own
+            bench.send(buy_eval(rng, basket, fire=rng.random() < 0.6, spec=int(own is not None),
+                                slot=own or 0, mask=mask, pending=mask & rng.randrange(256),
+                                kind=rng.choice((UPD_TICK, UPD_TICK, UPD_STATUS)), tag=rng.randrange(256)))
+        await bench.drain("speculative evaluations")
+        for open_slot in slots:
+            bench.slot_state[open_slot] = rng.choice((SLOT_COMMIT, SLOT_KILL))
+        await bench.drain("verdicts")
+        for _ in range(6):
+            basket = rng.randrange(8)
+            bench.send(buy_eval(rng, basket, fire=rng.random() < 0.6, mask=rng.randrange(256),
+                                pending=rng.randrange(256), tag=rng.randrange(256)))
+        await bench.drain("after verdicts")
+        bench.slot_state = [SLOT_FREE] * SLOTS
+    log(dut, f"random speculation: {len(bench.outputs)} triggers")
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_purity(dut):
+    """Speculative, killed and committed slots in the mask, each against the evaluation's own slot."""
+    bench = await start(dut, 17)
+    rng = bench.rng
+    bench.slot_state = [SLOT_FREE, SLOT_SPEC, SLOT_SPEC, SLOT_KILL, SLOT_KILL, SLOT_COMMIT, SLOT_COMMIT, SLOT_FREE]
+    cases = [
+        # mask, pending, spec, slot, fires
+        (0b00000010, 0b00000010, 1, 1, True),
+        (0b00000110, 0b00000110, 1, 1, False),
+        (0b00000100, 0b00000100, 0, 0, False),
+        (0b00001000, 0b00001000, 0, 0, False),
+        (0b00001000, 0b00000000, 0, 0, True),
+        (0b00010000, 0b00010000, 1, 4, False),
+        (0b01100000, 0b01100000, 0, 0, True),
+        (0b01100010, 0b01100000, 1, 1, True),
+        (0b10000000, 0b10000000, 0, 0, True),
+        (0b00011000, 0b00001000, 0, 0, False),
+    ]
+    for index in range(len(cases)):
+        bench.configure(16 + index, coverage_threshold=0)
+    await bench.drain("configure")
+    for index, (mask, pending, spec, slot, fires) in enumerate(cases):
+        basket = 16 + index
+        bench.send(buy_eval(rng, basket, mask=mask, pending=pending, spec=spec, slot=slot, tag=index))
+    await bench.drain("purity cases")
+    for index, (mask, pending, spec, slot, fires) in enumerate(cases):
+        count = len(triggers_of(bench, 16 + index))
+        assert count == int(fires), f"case {index} (mask {mask:08b}, pending {pending:08b}): {count} triggers"
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_full_queue_backpressure(dut):
+    """Fill one lane's trigger queue with the output stopped, then drain it under random backpressure."""
+    bench = await start(dut, 19)
+    rng = bench.rng
+    lane_baskets = [row * BANKS for row in range(ROWS)]
+    other_baskets = [row * BANKS + 3 for row in range(40)]
+    for basket in lane_baskets + other_baskets:
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+    bench.tready_rate = 0.0
+    for basket in lane_baskets:
+        bench.send(buy_eval(rng, basket, tag=basket % 64, epoch=1))
+    for basket in lane_baskets[:80]:
+        bench.send(buy_eval(rng, basket, fire=False, epoch=1))
+        bench.send(buy_eval(rng, basket, tag=basket % 64, epoch=2))
+    for basket in other_baskets:
+        bench.send(buy_eval(rng, basket, tag=7, epoch=3))
+    for _ in range(600):
+        await RisingEdge(dut.clk)
+    ready = int(dut.eval_ready.value)
+    assert not ready & 1, "lane 0 still takes evaluations with its queue full"
+    log(dut, f"lane 0 held off after {sum(1 for m in bench.expected[0])} queued triggers, "
+             f"busy {int(dut.busy.value):04b}")
+    assert int(dut.busy.value) & 0b0110 == 0b0110, "queued epochs not reported busy"
+    bench.tready_rate = 0.5
+    await bench.drain("drain under backpressure")
+    lane0 = [message for message in bench.outputs if message["basket"] % BANKS == 0]
+    assert len(lane0) == 208, f"{len(lane0)} lane 0 triggers, expected 208"
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_hot_leg_burst(dut):
+    """Every basket fires in one burst: the lanes never stall and the stream runs at one message a cycle."""
+    bench = await start(dut, 23)
+    rng = bench.rng
+    for basket in range(1024):
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure all baskets")
+    for basket in range(1024):
+        bench.send(buy_eval(rng, basket, tag=basket % 256))
+    bench.stall_cycles = 0
+    start_cycle = bench.cycle
+    first_output = len(bench.outputs)
+    await bench.drain("hot leg")
+    took = bench.cycle - start_cycle
+    log(dut, f"1024 triggers in {took} cycles, {bench.stall_cycles} lane stall cycles")
+    assert len(bench.outputs) - first_output == 1024
+    assert bench.stall_cycles == 0, "a lane stalled in the hot-leg burst"
+    assert took <= 1024 + 20, f"burst took {took} cycles"
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_idle_latency(dut):
+    """An evaluation on an idle path reaches the output five cycles after it is taken."""
+    bench = await start(dut, 29)
+    rng = bench.rng
+    bench.configure(77, coverage_threshold=0)
+    await bench.drain("configure")
+    bench.latencies = []
+    for index in range(5):
+        bench.send(buy_eval(rng, 77, tag=index))
+        bench.send(buy_eval(rng, 77, fire=False))
+        await bench.drain(f"single trigger {index}")
+    log(dut, f"idle latencies {bench.latencies}")
+    assert set(bench.latencies) == {5}, f"idle latency {bench.latencies}, budget 4 plus 1 output"
+    bench.running = False
+
+
+@cocotb.test()
+async def test_verdict_merge(dut):
+    """Verdict messages share the stream fairly and follow every trigger of their tag."""
+    bench = await start(dut, 31)
+    rng = bench.rng
+    for basket in range(256):
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+    bench.tready_rate = 0.8
+    for rnd in range(6):
+        tags = rng.sample(range(256), 8)
+        for basket in range(rnd * 40, rnd * 40 + 40):
+            bench.send(buy_eval(rng, basket % 256, tag=rng.choice(tags)))
+            bench.send(buy_eval(rng, basket % 256, fire=False))
+        await bench.drain(f"round {rnd}: triggers")
+        for tag in tags:
+            bench.verdicts.append({"kind": rng.choice((MSG_COMMIT, MSG_KILL)), "tag": tag, "basket": 0, "side": 0,
+                                   "reserved": 0, "price": 0})
+        for basket in range(rnd * 40 + 40, rnd * 40 + 48):
+            bench.send(buy_eval(rng, basket % 256, tag=rng.choice([t for t in range(256) if t not in tags])))
+        await bench.drain(f"round {rnd}: verdicts with other triggers")
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_host_access(dut):
+    """Configuration reads and writes, refused requests, and writes while evaluations flow."""
+    bench = await start(dut, 37)
+    rng = bench.rng
+    for basket in rng.sample(range(1024), 40):
+        bench.configure(basket, enable=rng.randrange(2), buy_threshold=rng.randrange(-(1 << 63), 1 << 63),
+                        sell_threshold=rng.randrange(-(1 << 63), 1 << 63), coverage_threshold=rng.randrange(1 << 48))
+        bench.host_read(basket)
+    bench.host_read(5, expected_error=True, table_sel=TBL_BASKET + 1)
+    bench.host_read(1024, expected_error=True)
+    await bench.drain("host reads and writes")
+    for basket in range(64):
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+    for _ in range(400):
+        basket = rng.randrange(64)
+        bench.send(buy_eval(rng, basket, fire=rng.random() < 0.5, tag=rng.randrange(256)))
+        if rng.random() < 0.1:
+            bench.configure(basket, coverage_threshold=0, buy_threshold=rng.choice((0, 10**6)))
+    bench.eval_rate = 0.9
+    await bench.drain("writes while evaluations flow")
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset while triggers queue, then a host write and an evaluation offered in the first cycle after reset."""
+    bench = await start(dut, 41)
+    rng = bench.rng
+    for basket in range(64):
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+    bench.tready_rate = 0.3
+    for basket in range(64):
+        bench.send(buy_eval(rng, basket, tag=basket))
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    bench.running = False
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.eval_valid.value = 0
+    dut.host_req_valid.value = 0
+    dut.verdict_valid.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    log(dut, "reset asserted in mid-traffic")
+
+    bench = ResolverBench(dut, 42)
+    basket = 9
+    cfg = {"enable": 1, "buy_threshold": 0, "sell_threshold": 0, "coverage_threshold": 0}
+    dut.host_req_valid.value = 1
+    dut.host_req_data.value = HOST_REQ.pack(op=HOST_WRITE, table_sel=TBL_BASKET, addr=basket,
+                                            wdata=BASKET_CFG.pack(cfg))
+    dut.eval_valid.value = 1 << (basket % BANKS)
+    dut.eval_data.value = EVAL.pack(buy_eval(rng, basket + 8)) << ((basket % BANKS) * EVAL.width)
+    dut.m_trig_tready.value = 1
+    dut.rst_n.value = 1
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        host_taken = int(dut.host_req_ready.value)
+        eval_taken = (int(dut.eval_ready.value) >> (basket % BANKS)) & 1
+        assert not (host_taken or eval_taken) or int(dut.init_done.value), "request taken during the reset sweep"
+        if host_taken:
+            break
+        waited += 1
+        assert waited < 400, "host request offered after reset was never taken"
+    log(dut, f"host write taken {waited} cycles after reset")
+    dut.host_req_valid.value = 0
+    dut.eval_valid.value = 0
+    assert not int(dut.m_trig_tvalid.value), "output valid right after reset"
+    bench.model.cfg[basket] = cfg
+    bench.host_responses.append({"check": lambda response: None})
+    cocotb.start_soon(bench.run())
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    bench.send(buy_eval(rng, basket, tag=3))
+    await bench.drain("trigger after reset")
+    assert len(triggers_of(bench, basket)) == 1, "no trigger after reset"
+    bench.running = False
+
+
+@cocotb.test()
+async def test_both_sides(dut):
+    """Both sides fire in one evaluation: buy leaves first, then sell, under backpressure."""
+    bench = await start(dut, 43)
+    rng = bench.rng
+    for basket in range(16):
+        bench.configure(basket, buy_threshold=-(10**6), sell_threshold=-(10**6), coverage_threshold=0)
+    await bench.drain("configure")
+    bench.tready_rate = 0.5
+    for basket in range(16):
+        bench.send(make_eval(rng, basket, nav_bid=10**9, nav_ask=10**9, scaled_bid=10**9, scaled_ask=10**9,
+                             raw_bid=111 + basket, raw_ask=222 + basket, tag=basket))
+    await bench.drain("double triggers")
+    for basket in range(16):
+        sides = [(message["side"], message["price"]) for message in triggers_of(bench, basket)]
+        assert sides == [(0, 222 + basket), (1, 111 + basket)], f"basket {basket}: {sides}"
+    bench.check_counts()
+    bench.running = False

@@ -1,0 +1,345 @@
+// Resolver lane for one bank
+
+module sng_resolver_lane
+  import sng_pkg::*;
+  import sng_resolver_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    trigger_enable,
+    input logic                    inhibit,
+    input slot_state_e [SLOTS-1:0] slot_state,
+
+    // Evaluations from the bank
+    input  logic  eval_valid,
+    input  eval_t eval,
+    output logic  eval_ready,
+
+    // Configuration memory access
+    input  logic                    sweeping,
+    input  logic        [ROW_W-1:0] sweep_row,
+    input  logic                    host_en,
+    input  logic                    host_write,
+    input  logic        [ROW_W-1:0] host_row,
+    input  basket_cfg_t             host_wdata,
+    output basket_cfg_t             cfg_rdata,
+    output logic                    advance,
+
+    // Trigger queue head towards the merge
+    output logic                    head_valid,
+    output trig_msg_t               head_msg,
+    output logic      [EPOCH_W-1:0] head_epoch,
+    input  logic                    head_take,
+
+    // A trigger of this lane left the output stream
+    input logic               sent,
+    input logic [EPOCH_W-1:0] sent_epoch,
+
+    output logic                     push,
+    output trig_entry_t              push_entry,
+    output logic                     queue_full,
+    output logic        [       1:0] blocked_sides,
+    output logic        [EPOCHS-1:0] busy
+);
+
+  localparam int unsigned MSG_COUNT_W = $clog2(2 * (TRIG_FIFO_DEPTH + 4) + 1);
+
+  logic full;
+
+  // Hold the lane while the trigger queue has no room for the evaluation in stage 3
+  logic s1_valid;
+  logic s2_valid;
+  logic s3_valid;
+
+  assign advance    = !(s3_valid && full);
+  assign eval_ready = !sweeping && advance && !host_en;
+
+  // Configuration memory, shared with the host
+  logic                    cfg_en;
+  logic                    cfg_write;
+  logic        [ROW_W-1:0] cfg_addr;
+  basket_cfg_t             cfg_wdata;
+
+  always_comb begin
+    cfg_en    = 1'b1;
+    cfg_write = 1'b0;
+    cfg_addr  = basket_row(eval.basket);
+    cfg_wdata = host_wdata;
+    if (sweeping) begin
+      cfg_write = 1'b1;
+      cfg_addr  = sweep_row;
+      cfg_wdata = '0;
+    end else if (host_en) begin
+      cfg_write = host_write;
+      cfg_addr  = host_row;
+    end else begin
+      cfg_en = eval_valid && eval_ready;
+    end
+  end
+
+  sng_ram_1rw #(
+      .DEPTH(BANK_ROWS),
+      .WIDTH(BASKET_CFG_W)
+  ) u_cfg (
+      .clk    (clk),
+      .en     (cfg_en),
+      .we     (cfg_write),
+      .addr   (cfg_addr),
+      .wr_data(cfg_wdata),
+      .rd_data(cfg_rdata)
+  );
+
+  // Stage 1: configuration arrives, margins start
+  eval_t s1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else if (advance) begin
+      s1_valid <= eval_valid && eval_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s1 <= eval;
+    end
+  end
+
+  logic gates_open;
+
+  assign gates_open = cfg_rdata.enable && !s1.rebuilding && (s1.coverage >= cfg_rdata.coverage_threshold)
+                    && (s1.bad_critical == '0);
+
+  logic buy_holds;
+  logic sell_holds;
+
+  sng_resolver_margin #(
+      .SELL(1'b0)
+  ) u_buy (
+      .clk       (clk),
+      .advance   (advance),
+      .nav_sum   (s1.nav_bid_sum),
+      .nav_carry (s1.nav_bid_carry),
+      .etf_scaled(s1.etf_scaled_ask),
+      .threshold (cfg_rdata.buy_threshold),
+      .holds     (buy_holds)
+  );
+
+  sng_resolver_margin #(
+      .SELL(1'b1)
+  ) u_sell (
+      .clk       (clk),
+      .advance   (advance),
+      .nav_sum   (s1.nav_ask_sum),
+      .nav_carry (s1.nav_ask_carry),
+      .etf_scaled(s1.etf_scaled_bid),
+      .threshold (cfg_rdata.sell_threshold),
+      .holds     (sell_holds)
+  );
+
+  // Stage 2: margins finish
+  typedef struct packed {
+    upd_kind_e                 kind;
+    logic [BASKET_W-1:0]       basket;
+    logic signed [PRICE_W-1:0] etf_raw_bid;
+    logic signed [PRICE_W-1:0] etf_raw_ask;
+    logic [SLOTS-1:0]          slot_mask;
+    logic [SLOTS-1:0]          slot_pending;
+    order_t                    order;
+    logic                      gates_open;
+  } stage_t;
+
+  stage_t s2;
+  stage_t s3;
+  logic   s3_buy_holds;
+  logic   s3_sell_holds;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+    end else if (advance) begin
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s2.kind         <= s1.kind;
+      s2.basket       <= s1.basket;
+      s2.etf_raw_bid  <= s1.etf_raw_bid;
+      s2.etf_raw_ask  <= s1.etf_raw_ask;
+      s2.slot_mask    <= s1.slot_mask;
+      s2.slot_pending <= s1.slot_pending;
+      s2.order        <= s1.order;
+      s2.gates_open   <= gates_open;
+      s3              <= s2;
+      s3_buy_holds    <= buy_holds;
+      s3_sell_holds   <= sell_holds;
+    end
+  end
+
+  // Stage 3: purity, arming and the trigger decision
+  logic [SLOTS-1:0] slot_spec;
+  logic [SLOTS-1:0] slot_kill;
+  logic [SLOTS-1:0] own_slot;
+  logic             own_valid;
+  logic             blocked;
+  logic             own_killed;
+  logic             provisional;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_spec[slot] = (slot_state[slot] == SLOT_SPEC);
+      slot_kill[slot] = (slot_state[slot] == SLOT_KILL);
+    end
+  end
+
+  assign own_valid = s3.order.spec || (s3.kind == UPD_UNDO);
+  assign own_slot = own_valid ? (SLOTS'(1) << s3.order.slot) : '0;
+
+  // Other slots still speculative block, and so does a killed slot whose contributions are not all undone
+  assign blocked = inhibit
+                 || |(s3.slot_mask & ((slot_spec & ~own_slot) | (slot_kill & s3.slot_pending)))
+                 || own_killed;
+
+  // A speculative update whose own slot is already killed neither fires nor arms, unlike its undo
+  assign own_killed = s3.order.spec && (s3.kind != UPD_UNDO) && slot_kill[s3.order.slot];
+
+  // An arm change made under the evaluation's own open slot stands only if that slot commits
+  assign provisional = |(s3.slot_mask & slot_spec & own_slot);
+
+  // Arm state per basket and side, reversed when the slot it hangs on is killed
+  arm_t [BANK_ROWS-1:0][1:0] arm;
+  arm_t [BANK_ROWS-1:0][1:0] arm_resolved;
+
+  always_comb begin
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int side = 0; side < 2; side++) begin
+        arm_resolved[row][side] = arm[row][side];
+        if (arm[row][side].provisional && (slot_state[arm[row][side].slot] != SLOT_SPEC)) begin
+          arm_resolved[row][side].provisional = 1'b0;
+          if (slot_state[arm[row][side].slot] == SLOT_KILL) begin
+            arm_resolved[row][side].armed = arm[row][side].base;
+          end
+        end
+      end
+    end
+  end
+
+  logic [ROW_W-1:0] s3_row;
+  logic [      1:0] holds;
+  logic [      1:0] armed;
+  logic [      1:0] fire;
+  logic [      1:0] would_fire;
+  arm_t [      1:0] arm_next;
+
+  assign s3_row = basket_row(s3.basket);
+  assign holds  = {s3_sell_holds, s3_buy_holds};
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      armed[side] = arm_resolved[s3_row][side].armed;
+      would_fire[side] = holds[side] && s3.gates_open && trigger_enable && armed[side] && (s3.kind == UPD_TICK);
+      fire[side] = would_fire[side] && !blocked;
+
+      arm_next[side] = arm_resolved[s3_row][side];
+
+      // Firing disarms and a false condition re-arms
+      if (!blocked && (fire[side] || !holds[side]) && (armed[side] == holds[side])) begin
+        arm_next[side].armed = !holds[side];
+        if (provisional) begin
+          if (!arm_resolved[s3_row][side].provisional) begin
+            arm_next[side].base = armed[side];
+          end
+          arm_next[side].provisional = 1'b1;
+          arm_next[side].slot        = s3.order.slot;
+        end else begin
+          arm_next[side].provisional = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        for (int side = 0; side < 2; side++) begin
+          arm[row][side] <= '{armed: 1'b1, base: 1'b1, provisional: 1'b0, slot: '0};
+        end
+      end
+    end else begin
+      arm <= arm_resolved;
+      if (s3_valid && advance) begin
+        arm[s3_row] <= arm_next;
+      end
+    end
+  end
+
+  // Queue the evaluation's triggers
+  assign push                  = s3_valid && advance && |fire;
+  assign push_entry.epoch      = s3.order.epoch;
+  assign push_entry.tag        = s3.order.tag;
+  assign push_entry.basket     = s3.basket;
+  assign push_entry.buy        = fire[SIDE_BUY];
+  assign push_entry.sell       = fire[SIDE_SELL];
+  assign push_entry.buy_price  = s3.etf_raw_ask;
+  assign push_entry.sell_price = s3.etf_raw_bid;
+  assign blocked_sides         = (s3_valid && advance && blocked) ? would_fire : 2'b00;
+  assign queue_full            = full;
+
+  trig_entry_t head;
+  logic        queue_head_valid;
+
+  sng_trigger_queue #(
+      .DEPTH(TRIG_FIFO_DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_entry(push_entry),
+      .full      (full),
+      .head_valid(queue_head_valid),
+      .head      (head),
+      .pop_side  (head_take && head.buy && head.sell),
+      .pop_entry (head_take && !(head.buy && head.sell))
+  );
+
+  // Buy goes first when both sides fired
+  assign head_valid        = queue_head_valid;
+  assign head_epoch        = head.epoch;
+  assign head_msg.kind     = MSG_TRIGGER;
+  assign head_msg.tag      = head.tag;
+  assign head_msg.basket   = head.basket;
+  assign head_msg.side     = head.buy ? SIDE_BUY : SIDE_SELL;
+  assign head_msg.reserved = '0;
+  assign head_msg.price    = head.buy ? head.buy_price : head.sell_price;
+
+  // Messages held per epoch until they leave the output stream
+  logic [EPOCHS-1:0][MSG_COUNT_W-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+        held[epoch] <= held[epoch]
+                     + ((push && (push_entry.epoch == EPOCH_W'(epoch)))
+                        ? MSG_COUNT_W'(2'(push_entry.buy) + 2'(push_entry.sell)) : '0)
+                     - MSG_COUNT_W'(sent && (sent_epoch == EPOCH_W'(epoch)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+      busy[epoch] = (held[epoch] != '0)
+                  || (s1_valid && (s1.order.epoch == EPOCH_W'(epoch)))
+                  || (s2_valid && (s2.order.epoch == EPOCH_W'(epoch)))
+                  || (s3_valid && (s3.order.epoch == EPOCH_W'(epoch)));
+    end
+  end
+
+endmodule

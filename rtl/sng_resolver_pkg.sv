@@ -1,0 +1,29 @@
+// Resolver private types
+
+package sng_resolver_pkg;
+
+  import sng_pkg::*;
+
+  // One evaluation's triggers, queued per lane
+  typedef struct packed {
+    logic [EPOCH_W-1:0]        epoch;
+    logic [TAG_W-1:0]          tag;
+    logic [BASKET_W-1:0]       basket;
+    logic                      buy;
+    logic                      sell;
+    logic signed [PRICE_W-1:0] buy_price;
+    logic signed [PRICE_W-1:0] sell_price;
+  } trig_entry_t;
+
+  localparam int unsigned TRIG_ENTRY_W = $bits(trig_entry_t);
+  localparam int unsigned BASKET_CFG_W = $bits(basket_cfg_t);
+
+  // Arm state of one basket side
+  typedef struct packed {
+    logic              armed;
+    logic              base;
+    logic              provisional;
+    logic [SLOT_W-1:0] slot;
+  } arm_t;
+
+endpackage
