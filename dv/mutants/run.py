@@ -29,10 +29,14 @@ def main():
         target = work / row["file"]
         lines = target.read_text().splitlines(keepends=True)
         index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            print(f"mutant {row['id']}: line changed since the draw, row must leave the table")
-            broken += 1
-            continue
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            # Follow a line that edits above it have moved, as long as its text is unique
+            matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                print(f"mutant {row['id']}: line is gone since the draw, row must leave the table")
+                broken += 1
+                continue
+            index = matches[0]
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
