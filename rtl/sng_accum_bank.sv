@@ -136,6 +136,7 @@ module sng_accum_bank
       in_op.d_coverage     = COV_W'($signed(upd.cov));
       in_op.d_bad_critical = CRIT_W'($signed(upd.crit));
       in_op.order          = upd.order;
+      in_op.slot_first     = upd.slot_first;
       // ETF entries overwrite the quote fields and leave the NAV alone
       if (upd.etf) begin
         in_op.etf_write      = (upd.kind == UPD_TICK) || (upd.kind == UPD_UNDO);

@@ -58,9 +58,9 @@ module sng_accum_update
   // Count un-undone contributions, restarting when the mask bit is first set
   always_comb begin
     slot_count = mask_in[op.order.slot] ? row_in.slot_count[op.order.slot] : '0;
-    if (op.kind == UPD_UNDO) begin
+    if (op.slot_first && op.kind == UPD_UNDO) begin
       slot_count = slot_count - 1'b1;
-    end else if (op.kind == UPD_TICK) begin
+    end else if (op.slot_first && op.kind == UPD_TICK) begin
       slot_count = slot_count + 1'b1;
     end
   end

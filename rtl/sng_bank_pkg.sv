@@ -30,6 +30,7 @@ package sng_bank_pkg;
     logic                       rebuilding;
     logic                       rebuild_clear;
     order_t                     order;
+    logic                       slot_first;
   } bank_op_t;
 
   // Result of one access, written back and sent on

@@ -291,6 +291,7 @@ module sng_fanout
         .kind    (read_walk_q.kind),
         .fresh   (read_walk_q.fresh),
         .order   (read_walk_q.order),
+        .slot_first(read_walk_q.slot_first),
         .d_bid   (read_walk_q.d_bid),
         .d_ask   (read_walk_q.d_ask),
         .etf_bid (read_walk_q.etf_bid),

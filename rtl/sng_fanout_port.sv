@@ -12,6 +12,7 @@ module sng_fanout_port
     input walk_kind_e                  kind,
     input fresh_change_e               fresh,
     input order_t                      order,
+    input logic                        slot_first,
     input logic signed   [DELTA_W-1:0] d_bid,
     input logic signed   [DELTA_W-1:0] d_ask,
     input logic signed   [PRICE_W-1:0] etf_bid,
@@ -84,6 +85,7 @@ module sng_fanout_port
     meta.basket = entry.basket;
     meta.etf    = entry.etf;
     meta.order  = order;
+    meta.slot_first = slot_first;
     case (kind)
       WALK_UNDO:   meta.kind = UPD_UNDO;
       WALK_STATUS: meta.kind = UPD_STATUS;

@@ -54,6 +54,7 @@ module sng_leg_state
   logic          [        SPEC_W-1:0] read_index;
   leg_word_t                          entry_word;
   logic                               entry_walked;
+  logic                               stage_walked;
   logic          [        SLOT_W-1:0] entry_slot;
   logic          [         TAG_W-1:0] entry_tag;
   logic                               resolve_valid;
@@ -266,6 +267,8 @@ module sng_leg_state
       .read_index   (read_index),
       .read_word    (entry_word),
       .read_walked  (entry_walked),
+      .stage_walked_index(s2_entry_q),
+      .stage_walked (stage_walked),
       .read_slot    (entry_slot),
       .read_tag     (entry_tag),
       .resolve_valid(resolve_valid),
@@ -730,6 +733,9 @@ module sng_leg_state
     push_slot.walk.etf_bid     = s2_next_q.bid;
     push_slot.walk.etf_ask     = s2_next_q.ask;
     push_slot.walk.fresh       = s2_change_q;
+    // Count a leg once per slot in the banks: on its first walk under the entry, and on its undo
+    push_slot.walk.slot_first  = (s2_kind_q == WALK_UNDO) ||
+        (s2_kind_q == WALK_TICK && s2_entry_write_q && (s2_alloc_q || !stage_walked));
     push_slot.walk.order.epoch = push_epoch;
     push_slot.release_entry    = s2_kind_q == WALK_UNDO;
     push_slot.entry            = s2_entry_q;

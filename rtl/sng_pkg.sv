@@ -197,6 +197,7 @@ package sng_pkg;
     logic signed [PRICE_W-1:0]  etf_ask;
     fresh_change_e              fresh;
     order_t                     order;
+    logic                       slot_first;
   } walk_t;
 
   // Membership list entry and row
@@ -230,6 +231,7 @@ package sng_pkg;
     logic signed [COV_DELTA_W-1:0]  cov;
     logic signed [1:0]              crit;
     order_t                         order;
+    logic                           slot_first;
   } upd_t;
 
   // Bank to resolver, one per applied update

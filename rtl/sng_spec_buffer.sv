@@ -28,6 +28,8 @@ module sng_spec_buffer
     input  logic      [SPEC_W-1:0] read_index,
     output leg_word_t              read_word,
     output logic                   read_walked,
+    input  logic      [SPEC_W-1:0] stage_walked_index,
+    output logic                   stage_walked,
     output logic      [SLOT_W-1:0] read_slot,
     output logic      [ TAG_W-1:0] read_tag,
 
@@ -108,6 +110,7 @@ module sng_spec_buffer
   // Read one entry
   assign read_word   = word_q[read_index];
   assign read_walked = walked_q[read_index];
+  assign stage_walked = walked_q[stage_walked_index];
   assign read_slot   = slot_q[read_index];
   assign read_tag    = tag_q[read_index];
 

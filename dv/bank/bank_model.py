@@ -78,6 +78,7 @@ class BankModel:
             if not (row.mask >> slot) & 1:
                 row.counts[slot] = 0
             step = -1 if kind == UPD_UNDO else (1 if kind == UPD_TICK else 0)
+            step = step if upd.get("slot_first", 1) else 0
             row.counts[slot] = to_unsigned(row.counts[slot] + step, SLOT_COUNT_BITS)
             row.mask |= 1 << slot
         row.touched = True

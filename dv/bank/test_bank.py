@@ -237,6 +237,7 @@ def random_update(rng, basket, kind=UPD_TICK, spec=False, slot=0, epoch=0, tag=0
         "cov": rng.randrange(-(1 << 32), 1 << 32),
         "crit": rng.choice((-1, 0, 1)),
         "order": {"spec": int(spec), "slot": slot, "epoch": epoch, "tag": tag},
+        "slot_first": rng.randrange(2),
     }
 
 

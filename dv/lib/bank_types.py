@@ -60,7 +60,7 @@ class Layout:
 ORDER = Layout(("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8))
 
 UPD = Layout(("kind", 2), ("basket", 10), ("etf", 1), ("prod_bid", 65), ("prod_ask", 65), ("raw_bid", 32),
-             ("raw_ask", 32), ("cov", 33), ("crit", 2), ("order", ORDER))
+             ("raw_ask", 32), ("cov", 33), ("crit", 2), ("order", ORDER), ("slot_first", 1))
 
 FIX = Layout(("basket", 10), ("d_nav_bid", 80), ("d_nav_ask", 80), ("d_coverage", 48), ("d_bad_critical", 16),
              ("etf_write", 1), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),

@@ -177,6 +177,11 @@ async def test_chain_within_frame(dut):
         base, _, walk = env.model.apply(record, base=base)
     ticks = env.walks
     assert [w["d_bid"] for w in ticks] == [1_000_000, 10, 10], f"chained deltas {[w['d_bid'] for w in ticks]}"
+    # Only the first walk of a leg under a slot counts toward the bank's per-slot count
+    assert [w["slot_first"] for w in ticks] == [1, 0, 0], f"slot counting flags {[w['slot_first'] for w in ticks]}"
+    assert len(env.updates) == 6, f"{len(env.updates)} updates for three walks over two entries"
+    assert all(u["slot_first"] == (u["basket"] in (1, 2) and k < 2) for k, u in enumerate(env.updates)), \
+        "updates must carry the walk's slot counting flag"
     assert (await env.read_state(20))["in_buffer"] == 1
     gaps = [b.accepted_at - a.accepted_at for a, b in zip(chain, chain[1:])]
     dut._log.info("chained records taken %s cycles apart", gaps)
@@ -200,6 +205,7 @@ async def test_chain_within_frame(dut):
     await env.settle()
     undo = env.walks[-1]
     assert undo["kind"] == WALK_UNDO and undo["d_bid"] == 1_000_020 - 1_300_000
+    assert undo["slot_first"] == 1, "an undo must remove the leg's count from the slot"
     await check_legs(env, [20])
     env.set_slot(3, SLOT_FREE)
     record = quote(20, 1_150_000, 1_150_000)
