@@ -53,3 +53,7 @@ ci:
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py
+
+.PHONY: formal
+formal:
+	$(MAKE) -C formal
