@@ -1,0 +1,103 @@
+# Synthesis, layout and equivalence bindings
+
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+SYNTH_THREADS ?= 4
+SYNTH_EFFORT ?= high
+SYNTH_DIR := $(BUILD)/synth
+PNR_DIR := $(BUILD)/pnr
+EQ_DIR := $(BUILD)/eq
+
+# Slow-corner RVT cells first, macros last, so that times stay in picoseconds
+SYNTH_CELL_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,\
+  INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_MACROS = fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+SYNTH_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach macro,$(SYNTH_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+
+# Keep to the cells that the layout flow may use
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# A unit with stream ports is built through its flat shell in syn/units
+UNIT ?= sng_ingress_parser
+SYNTH_UNIT_LIST ?= rtl/sng_rtl.f
+unit_shell = $(wildcard syn/units/$(1)_flat.sv)
+unit_top = $(if $(call unit_shell,$(1)),$(1)_flat,$(1))
+
+# $(1) top, $(2) sources and file lists, $(3) output folder
+synth_build = \
+  mkdir -p $(3) && \
+  SYNTH_TOP=$(1) SYNTH_SOURCES="$(2)" SYNTH_OUT=$(3) SYNTH_SDC=syn/sng_top.sdc \
+  SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) gatesyn tools/synth.tcl > $(3)/synth.log 2>&1 || \
+  { tail -n 30 $(3)/synth.log; exit 1; }
+synth_run = echo "synth: $(1), log in $(3)/synth.log"; $(call synth_build,$(1),$(2),$(3)); \
+  python3 tools/synth_summary.py $(3)
+synth_unit = $(call synth_run,$(call unit_top,$(1)),$(SYNTH_UNIT_LIST) $(call unit_shell,$(1)),$(SYNTH_DIR)/$(1))
+
+# Layout of one unit in the stock flow, with the router in place of openroad. The flow clears variables it does
+# not know before each step, so the virtual clock of the port delays is aligned with the tree by a hook of every
+# timed step instead of PNR_ALIGN_VIRTUAL_CLOCKS. A unit that misses in synthesis is still laid out, to measure it.
+PNR_HOOKS = $(foreach step,CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT,PRE_$(step)_TCL=$(ROOT)/tools/align_ports.tcl)
+pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; \
+  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(SYNTH_THREADS) $(PNR_HOOKS) finish > $(PNR_DIR)/$(1).log 2>&1 || \
+  { tail -n 30 $(PNR_DIR)/$(1).log; exit 1; }; \
+  python3 syn/pnr_summary.py $(PNR_DIR)/$(1)
+pnr_unit = { $(call synth_unit,$(1)) || echo "pnr: $(1) misses in synthesis"; } && ( $(call pnr_flow,$(1)) )
+
+# Equivalence of the routed netlist with the RTL. The checker refuses inputs in its working folder and paths
+# through links, so the inputs are copied one folder below a real folder. An x in the reference may take
+# any value where the reference findings name one.
+EQ_WALL_S ?= 1800
+eq_libs = $(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))
+comma := ,
+eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(SYNTH_DIR)/$(1)/ref; \
+  echo "eq: $(1), routed netlist against the RTL, log in $$work/eq.log"; \
+  rm -rf $$work && mkdir -p $$work/in && \
+  cp $$ref/$$top.ref.v $$work/in/ref.v && cp $$ref/$$top.ref.v.boxes $$work/in/ref.v.boxes && \
+  cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $$work/in/net.v && \
+  cp -r $(SYNTH_DIR)/$(1)/stages $$work/in/stages && \
+  golden_x=free; if grep -qE '^(x|z|undriven|full_case|parallel_case) ' $$ref/findings.txt; then golden_x=dont_care; fi; \
+  printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$$top'" "verilog_design2_top: '$$top'" "liberty_files: [$(eq_libs)]" \
+    "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+    "threads: $(SYNTH_THREADS)" "budget_wall_s: $(EQ_WALL_S)" "report_json: 'report.json'" > $$work/job.yaml && \
+  if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
+  else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
+
+PNR_UNITS ?= sng_ingress_parser sng_accum_bank sng_fanout sng_xbar
+
+.PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset
+
+synth:
+	@$(call synth_run,sng_top,rtl/sng_default.f,$(SYNTH_DIR)/sng_top)
+
+synth-unit:
+	@$(call synth_unit,$(UNIT))
+
+pnr-unit:
+	@$(call pnr_unit,$(UNIT))
+
+eq-unit:
+	@$(call eq_unit,$(UNIT))
+
+# Lay out and prove every unit, and fail at the end if one failed
+pnr:
+	@failed=""; $(foreach unit,$(PNR_UNITS),( $(call pnr_unit,$(unit)) && $(call eq_unit,$(unit)) ) || failed="$$failed $(unit)";) \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; echo "pnr: PASS"
+
+# Reset of the fan-out netlist from an unknown state, with the kit's cell models and the macro models of dv/models
+GATE_UNIT = sng_fanout
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+gate-reset:
+	@echo "gate-reset: $(GATE_UNIT) netlist, log in $(BUILD)/gate/sim.log"
+	@mkdir -p $(BUILD)/gate
+	@cd $(BUILD)/gate && poppy sim -nospecify --timescale 1ns/1ps --top sng_gate_reset_tb \
+	  $(ASAP7_CELL_MODELS) $(addprefix $(ROOT)/,$(wildcard dv/models/*.sv)) \
+	  $(SYNTH_DIR)/$(GATE_UNIT)/$(GATE_UNIT)_flat.v $(ROOT)/dv/gate/sng_gate_reset_tb.sv > sim.log 2>&1 || \
+	  { tail -n 20 sim.log; echo "gate-reset: FAIL"; exit 1; }
+	@grep "gate reset" $(BUILD)/gate/sim.log
+	@grep -q "gate reset: PASS" $(BUILD)/gate/sim.log || { echo "gate-reset: FAIL"; exit 1; }
