@@ -8,6 +8,7 @@ SEED ?= 1
 BENCHES ?=
 
 include tools/flow.mk
+include tools/synth.mk
 
 .PHONY: all lint test test-verilator elab model clean
 

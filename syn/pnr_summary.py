@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Routing and timing summary of one unit's layout in the stock flow."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CONNECTION = re.compile(r"\(\s*(\S+)\s+(\S+)\s*\)")
+
+
+def fail(message):
+    print(f"pnr summary: FAIL: {message}")
+    sys.exit(1)
+
+
+def load_json(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        fail(f"cannot read {path}: {error}")
+
+
+def field(metrics, name, path):
+    if name not in metrics:
+        fail(f"{path} has no {name}")
+    return float(metrics[name])
+
+
+def unrouted_nets(def_path):
+    """Count nets with two or more connections and no routed wire."""
+    if not def_path.is_file():
+        fail(f"missing layout {def_path}")
+    text = def_path.read_text()
+    start = text.find("\nNETS ")
+    end = text.find("\nEND NETS", start)
+    if start < 0 or end < 0:
+        fail(f"{def_path} has no NETS section")
+    total = 0
+    unrouted = []
+    for entry in text[start:end].split(";")[1:]:
+        entry = entry.strip()
+        if not entry.startswith("- "):
+            continue
+        total += 1
+        head = entry.split("+", 1)[0]
+        if len(CONNECTION.findall(head)) >= 2 and "ROUTED" not in entry:
+            unrouted.append(entry.split()[1])
+    return total, unrouted
+
+
+def main():
+    if len(sys.argv) != 2:
+        fail("usage: pnr_summary.py WORK_FOLDER")
+    work = Path(sys.argv[1])
+    logs = list(work.glob("logs/asap7/*/base"))
+    results = list(work.glob("results/asap7/*/base"))
+    if len(logs) != 1 or len(results) != 1:
+        fail(f"no single flow run under {work}")
+
+    # Read the final timing and the router's own count
+    final_path = logs[0] / "6_report.json"
+    final = load_json(final_path)
+    route_path = logs[0] / "5_2_route.json"
+    route = load_json(route_path)
+    setup = field(final, "finish__timing__setup__ws", final_path)
+    hold = field(final, "finish__timing__hold__ws", final_path)
+    cells = int(field(final, "finish__design__instance__count__stdcell", final_path))
+    macros = int(field(final, "finish__design__instance__count__macros", final_path))
+    area = field(final, "finish__design__instance__area", final_path)
+    core = field(final, "finish__design__core__area", final_path)
+    drc = int(field(route, "detailedroute__route__drc_errors", route_path))
+    nets, unrouted = unrouted_nets(results[0] / "6_final.def")
+
+    print(f"pnr summary: {work.name}")
+    print(f"pnr summary:   worst setup slack {setup:.1f} ps, worst hold slack {hold:.1f} ps (WC and BC)")
+    print(f"pnr summary:   {cells} standard cells, {macros} macros, {area:.0f} um2 in a core of {core:.0f} um2")
+    print(f"pnr summary:   {nets} nets, {len(unrouted)} unrouted, {drc} router DRC violations")
+
+    problems = []
+    if setup < 0:
+        problems.append(f"setup slack {setup:.1f} ps")
+    if hold < 0:
+        problems.append(f"hold slack {hold:.1f} ps")
+    if unrouted:
+        problems.append(f"unrouted nets such as {unrouted[0]}")
+    if drc:
+        problems.append(f"{drc} DRC violations")
+    if problems:
+        fail(", ".join(problems))
+    print("pnr summary: PASS")
+
+
+if __name__ == "__main__":
+    main()
