@@ -1,0 +1,382 @@
+// Scrubber basket recompute
+
+module sng_scrub_dot
+  import sng_pkg::*;
+  import sng_scrub_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   start,
+    input  logic                [SCRUB_ADDR_W-1:0] first,
+    input  logic                [ SCRUB_LEN_W-1:0] count,
+    input  logic signed         [      CASH_W-1:0] cash,
+    output logic                                   list_rd_valid,
+    output logic                [SCRUB_ADDR_W-1:0] list_rd_addr,
+    input  logic                                   list_rd_grant,
+    input  scrub_entry_t                           list_rd_data,
+           sng_leg_read_if.host                    leg          [SLICES],
+    output logic                                   done,
+    output scrub_sum_t                             result
+);
+
+  localparam int unsigned FETCH_DEPTH = 4;
+  localparam int unsigned FETCH_PTR_W = $clog2(FETCH_DEPTH);
+  localparam int unsigned FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
+  localparam int unsigned ROB_DEPTH = 4;
+  localparam int unsigned ROB_PTR_W = $clog2(ROB_DEPTH);
+  localparam int unsigned ROB_COUNT_W = $clog2(ROB_DEPTH + 1);
+  localparam int unsigned MUL_STAGES = 3;
+  localparam int unsigned PRICE_EXT_W = PRICE_W + 1;
+  localparam int unsigned MUL_W = WEIGHT_W + PRICE_EXT_W;
+
+  typedef enum logic [1:0] {
+    DOT_IDLE,
+    DOT_RUN,
+    DOT_FLUSH
+  } dot_state_e;
+
+  dot_state_e                   state_q;
+  logic       [SCRUB_LEN_W-1:0] fetch_left_q;
+  logic       [SCRUB_LEN_W-1:0] total_q;
+  logic       [SCRUB_LEN_W-1:0] summed_q;
+  logic                         fetch_take;
+
+  // Track the recompute
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= DOT_IDLE;
+    end else begin
+      unique case (state_q)
+        DOT_IDLE: begin
+          if (start) begin
+            state_q <= DOT_RUN;
+          end
+        end
+        DOT_RUN: begin
+          if (summed_q == total_q) begin
+            state_q <= DOT_FLUSH;
+          end
+        end
+        default: begin
+          state_q <= DOT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign done = state_q == DOT_FLUSH;
+
+  // Fetch the basket's entries from the list memory
+  logic         [FETCH_COUNT_W-1:0] fetch_count_q;
+  logic                             fetch_inflight_q;
+  logic         [  FETCH_PTR_W-1:0] fetch_wr_q;
+  logic         [  FETCH_PTR_W-1:0] fetch_rd_q;
+  scrub_entry_t                     fetch_q          [FETCH_DEPTH];
+  logic                             fetch_pop;
+  scrub_entry_t                     head;
+  logic         [      SLICE_W-1:0] head_slice;
+
+  assign list_rd_valid = (state_q == DOT_RUN) && (fetch_left_q != '0) &&
+      (32'(fetch_count_q) + 32'(fetch_inflight_q) < FETCH_DEPTH);
+  assign fetch_take = list_rd_valid && list_rd_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_left_q     <= '0;
+      total_q          <= '0;
+      fetch_inflight_q <= 1'b0;
+      fetch_count_q    <= '0;
+      fetch_wr_q       <= '0;
+      fetch_rd_q       <= '0;
+    end else begin
+      if (start && state_q == DOT_IDLE) begin
+        fetch_left_q <= count;
+        total_q      <= count;
+      end else if (fetch_take) begin
+        fetch_left_q <= fetch_left_q - 1'b1;
+      end
+      fetch_inflight_q <= fetch_take;
+      if (fetch_inflight_q) begin
+        fetch_wr_q <= fetch_wr_q + 1'b1;
+      end
+      if (fetch_pop) begin
+        fetch_rd_q <= fetch_rd_q + 1'b1;
+      end
+      fetch_count_q <= fetch_count_q + FETCH_COUNT_W'(fetch_inflight_q) - FETCH_COUNT_W'(fetch_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && state_q == DOT_IDLE) begin
+      list_rd_addr <= first;
+    end else if (fetch_take) begin
+      list_rd_addr <= list_rd_addr + 1'b1;
+    end
+    if (fetch_inflight_q) begin
+      fetch_q[fetch_wr_q] <= list_rd_data;
+    end
+  end
+
+  assign head       = fetch_q[fetch_rd_q];
+  assign head_slice = head.leg[GLEG_W-1:LEG_W];
+
+  // Ask the entry's slice for its leg, keeping the term in that slice's queue
+  logic        [SLICES-1:0]                  req_valid;
+  logic        [SLICES-1:0]                  req_ready;
+  logic        [SLICES-1:0]                  rsp_valid;
+  leg_view_t   [SLICES-1:0]                  rsp_view;
+  logic        [SLICES-1:0][ROB_COUNT_W-1:0] held_q;
+  logic        [SLICES-1:0][ROB_COUNT_W-1:0] answered_q;
+  logic        [SLICES-1:0][  ROB_PTR_W-1:0] rob_wr_q;
+  logic        [SLICES-1:0][  ROB_PTR_W-1:0] rob_rsp_q;
+  logic        [SLICES-1:0][  ROB_PTR_W-1:0] rob_rd_q;
+  scrub_term_t [SLICES-1:0][  ROB_DEPTH-1:0] term_q;
+  leg_view_t   [SLICES-1:0][  ROB_DEPTH-1:0] view_q;
+  logic        [SLICES-1:0]                  push;
+  logic        [SLICES-1:0]                  pop;
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    assign req_valid[slice] = rst_n && (fetch_count_q != '0) && (head_slice == SLICE_W'(slice)) &&
+        (32'(held_q[slice]) < ROB_DEPTH);
+    assign leg[slice].req_valid = req_valid[slice];
+    assign leg[slice].req_leg = head.leg[LEG_W-1:0];
+    assign req_ready[slice] = leg[slice].req_ready;
+    assign rsp_valid[slice] = leg[slice].rsp_valid;
+    assign rsp_view[slice] = leg[slice].rsp;
+    assign push[slice] = req_valid[slice] && req_ready[slice];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q[slice]     <= '0;
+        answered_q[slice] <= '0;
+        rob_wr_q[slice]   <= '0;
+        rob_rsp_q[slice]  <= '0;
+        rob_rd_q[slice]   <= '0;
+      end else begin
+        if (push[slice]) begin
+          rob_wr_q[slice] <= rob_wr_q[slice] + 1'b1;
+        end
+        if (rsp_valid[slice]) begin
+          rob_rsp_q[slice] <= rob_rsp_q[slice] + 1'b1;
+        end
+        if (pop[slice]) begin
+          rob_rd_q[slice] <= rob_rd_q[slice] + 1'b1;
+        end
+        held_q[slice] <= held_q[slice] + ROB_COUNT_W'(push[slice]) - ROB_COUNT_W'(pop[slice]);
+        answered_q[slice] <= answered_q[slice] + ROB_COUNT_W'(rsp_valid[slice]) -
+            ROB_COUNT_W'(pop[slice]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push[slice]) begin
+        term_q[slice][rob_wr_q[slice]] <= '{
+            weight: head.weight,
+            critical: head.critical,
+            etf: head.etf
+        };
+      end
+      if (rsp_valid[slice]) begin
+        view_q[slice][rob_rsp_q[slice]] <= rsp_view[slice];
+      end
+    end
+  end
+
+  assign fetch_pop = |push;
+
+  // Take one answered term a cycle, rotating over the slices
+  logic [SLICE_W-1:0] last_q;
+  logic [SLICE_W-1:0] pick;
+  logic               pick_valid;
+
+  always_comb begin
+    pick       = last_q;
+    pick_valid = 1'b0;
+    for (int offset = SLICES; offset >= 1; offset--) begin
+      if (answered_q[SLICE_W'(32'(last_q)+offset)] != '0) begin
+        pick       = SLICE_W'(32'(last_q) + offset);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pop = '0;
+    if (pick_valid) begin
+      pop[pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q <= '0;
+    end else if (pick_valid) begin
+      last_q <= pick;
+    end
+  end
+
+  // Register the term with its leg, swapping the prices of a short leg (never of the ETF entry)
+  logic                          s0_valid_q;
+  scrub_term_t                   s0_term_q;
+  leg_view_t                     s0_view_q;
+  logic signed [PRICE_EXT_W-1:0] bid_side_q;
+  logic signed [PRICE_EXT_W-1:0] ask_side_q;
+  scrub_term_t                   picked_term;
+  leg_view_t                     picked_view;
+  logic                          short_leg;
+
+  assign picked_term = term_q[pick][rob_rd_q[pick]];
+  assign picked_view = view_q[pick][rob_rd_q[pick]];
+  assign short_leg   = picked_term.weight[WEIGHT_W-1] && !picked_term.etf;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      s0_term_q  <= picked_term;
+      s0_view_q  <= picked_view;
+      bid_side_q <= PRICE_EXT_W'(short_leg ? picked_view.ask : picked_view.bid);
+      ask_side_q <= PRICE_EXT_W'(short_leg ? picked_view.bid : picked_view.ask);
+    end
+  end
+
+  logic signed [MUL_W-1:0] bid_product;
+  logic signed [MUL_W-1:0] ask_product;
+
+  sng_mul_32x33 u_bid_mul (
+      .clk(clk),
+      .a  (s0_term_q.weight),
+      .b  (bid_side_q),
+      .p  (bid_product)
+  );
+
+  sng_mul_32x33 u_ask_mul (
+      .clk(clk),
+      .a  (s0_term_q.weight),
+      .b  (ask_side_q),
+      .p  (ask_product)
+  );
+
+  // Carry the term beside the multipliers
+  typedef struct packed {
+    logic                      etf;
+    logic                      bad;
+    logic                      speculative;
+    logic [WEIGHT_W-1:0]       coverage;
+    logic signed [PRICE_W-1:0] bid;
+    logic signed [PRICE_W-1:0] ask;
+  } side_t;
+
+  logic  [MUL_STAGES-1:0] side_valid_q;
+  side_t [MUL_STAGES-1:0] side_q;
+  side_t                  side_in;
+
+  always_comb begin
+    side_in.etf         = s0_term_q.etf;
+    side_in.bad         = (s0_term_q.critical || s0_term_q.etf) && !s0_view_q.counted_fresh;
+    side_in.speculative = s0_view_q.speculative;
+    side_in.coverage    = '0;
+    if (!s0_term_q.etf && s0_view_q.counted_fresh) begin
+      side_in.coverage = s0_term_q.weight[WEIGHT_W-1] ? WEIGHT_W'(-s0_term_q.weight) : s0_term_q.weight;
+    end
+    side_in.bid = s0_view_q.bid;
+    side_in.ask = s0_view_q.ask;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_valid_q <= '0;
+    end else begin
+      side_valid_q <= {side_valid_q[MUL_STAGES-2:0], s0_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    side_q <= {side_q[MUL_STAGES-2:0], side_in};
+  end
+
+  // Accumulate in two halves
+  // The carry out of the low half enters the high half a cycle later, so no 80-bit chain is built. One idle
+  // cycle after the last term settles the sum.
+  side_t                  side;
+  logic                   term_valid;
+  logic                   nav_term;
+  logic  [     ACC_W-1:0] bid_addend;
+  logic  [     ACC_W-1:0] ask_addend;
+  logic  [ACC_HALF_W-1:0] bid_low_q;
+  logic  [ACC_HALF_W-1:0] bid_high_q;
+  logic                   bid_carry_q;
+  logic  [ACC_HALF_W-1:0] ask_low_q;
+  logic  [ACC_HALF_W-1:0] ask_high_q;
+  logic                   ask_carry_q;
+  logic  [  ACC_HALF_W:0] bid_low_sum;
+  logic  [  ACC_HALF_W:0] ask_low_sum;
+  logic  [     ACC_W-1:0] cash_ext;
+
+  assign side        = side_q[MUL_STAGES-1];
+  assign term_valid  = side_valid_q[MUL_STAGES-1];
+  assign nav_term    = term_valid && !side.etf;
+  assign bid_addend  = nav_term ? ACC_W'(bid_product) : '0;
+  assign ask_addend  = nav_term ? ACC_W'(ask_product) : '0;
+  assign cash_ext    = ACC_W'(cash);
+
+  assign bid_low_sum = {1'b0, bid_low_q} + {1'b0, bid_addend[ACC_HALF_W-1:0]};
+  assign ask_low_sum = {1'b0, ask_low_q} + {1'b0, ask_addend[ACC_HALF_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      summed_q <= '0;
+    end else if (start && state_q == DOT_IDLE) begin
+      summed_q <= '0;
+    end else if (term_valid) begin
+      summed_q <= summed_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && state_q == DOT_IDLE) begin
+      bid_low_q             <= cash_ext[ACC_HALF_W-1:0];
+      bid_high_q            <= cash_ext[ACC_W-1:ACC_HALF_W];
+      bid_carry_q           <= 1'b0;
+      ask_low_q             <= cash_ext[ACC_HALF_W-1:0];
+      ask_high_q            <= cash_ext[ACC_W-1:ACC_HALF_W];
+      ask_carry_q           <= 1'b0;
+      result.coverage       <= '0;
+      result.bad_critical   <= '0;
+      result.etf_scaled_bid <= '0;
+      result.etf_scaled_ask <= '0;
+      result.etf_raw_bid    <= '0;
+      result.etf_raw_ask    <= '0;
+      result.speculative    <= 1'b0;
+    end else begin
+      bid_low_q   <= bid_low_sum[ACC_HALF_W-1:0];
+      bid_carry_q <= bid_low_sum[ACC_HALF_W];
+      bid_high_q  <= bid_high_q + bid_addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(bid_carry_q);
+      ask_low_q   <= ask_low_sum[ACC_HALF_W-1:0];
+      ask_carry_q <= ask_low_sum[ACC_HALF_W];
+      ask_high_q  <= ask_high_q + ask_addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(ask_carry_q);
+      if (term_valid) begin
+        result.coverage     <= result.coverage + COV_W'(side.coverage);
+        result.bad_critical <= result.bad_critical + CRIT_W'(side.bad);
+        result.speculative  <= result.speculative || side.speculative;
+        if (side.etf) begin
+          result.etf_scaled_bid <= SCALED_W'(bid_product);
+          result.etf_scaled_ask <= SCALED_W'(ask_product);
+          result.etf_raw_bid    <= side.bid;
+          result.etf_raw_ask    <= side.ask;
+        end
+      end
+    end
+  end
+
+  // Join the halves
+  assign result.nav_bid = {bid_high_q, bid_low_q};
+  assign result.nav_ask = {ask_high_q, ask_low_q};
+
+endmodule

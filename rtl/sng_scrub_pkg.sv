@@ -1,0 +1,29 @@
+// Scrubber private types
+
+package sng_scrub_pkg;
+
+  import sng_pkg::*;
+
+  localparam int unsigned ACC_HALF_W = ACC_W / 2;
+
+  // Recomputed row of one basket
+  typedef struct packed {
+    logic [ACC_W-1:0]           nav_bid;
+    logic [ACC_W-1:0]           nav_ask;
+    logic [COV_W-1:0]           coverage;
+    logic [CRIT_W-1:0]          bad_critical;
+    logic signed [SCALED_W-1:0] etf_scaled_bid;
+    logic signed [SCALED_W-1:0] etf_scaled_ask;
+    logic signed [PRICE_W-1:0]  etf_raw_bid;
+    logic signed [PRICE_W-1:0]  etf_raw_ask;
+    logic                       speculative;
+  } scrub_sum_t;
+
+  // List entry waiting for its leg
+  typedef struct packed {
+    logic signed [WEIGHT_W-1:0] weight;
+    logic                       critical;
+    logic                       etf;
+  } scrub_term_t;
+
+endpackage
