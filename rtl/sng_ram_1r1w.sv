@@ -27,7 +27,14 @@ module sng_ram_1r1w #(
   if (USE_MACRO) begin : g_macro
     localparam int unsigned ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
 
-    logic [TILE_ROWS-1:0][TILE_COLS*TILE_WIDTH-1:0] tile_data;
+    localparam int unsigned ROW_SLOTS = 1 << ROW_SEL_W;
+
+    // Rows past the last tile read as zero, so every row index selects a defined word
+    logic [ROW_SLOTS-1:0][TILE_COLS*TILE_WIDTH-1:0] tile_data;
+
+    for (genvar row = TILE_ROWS; row < ROW_SLOTS; row++) begin : g_pad
+      assign tile_data[row] = '0;
+    end
     logic [TILE_COLS*TILE_WIDTH-1:0]                wr_data_wide;
     logic [ROW_SEL_W-1:0]                           rd_row_q;
 
