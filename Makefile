@@ -53,7 +53,7 @@ ci:
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py $(MUTANT_IDS)
 
 .PHONY: formal
 formal:
