@@ -9,4 +9,52 @@ rtl/sng_leg_read_if.sv
 rtl/sng_wset_if.sv
 rtl/sng_ram_1rw.sv
 rtl/sng_ram_1r1w.sv
+rtl/sng_frame_ctl_pkg.sv
+rtl/sng_ingress_parser_pkg.sv
+rtl/sng_csum_acc.sv
+rtl/sng_parser_header.sv
+rtl/sng_parser_extract.sv
+rtl/sng_lane_fifo.sv
+rtl/sng_ingress_parser.sv
+rtl/sng_venue_pipe.sv
+rtl/sng_slice_switch.sv
+rtl/sng_ab_tracker.sv
+rtl/sng_frame_ctl.sv
+rtl/sng_symbol_pkg.sv
+rtl/sng_symbol_update.sv
+rtl/sng_symbol_lookup.sv
+rtl/sng_leg_state_pkg.sv
+rtl/sng_spec_buffer.sv
+rtl/sng_leg_filter.sv
+rtl/sng_stale_scanner.sv
+rtl/sng_leg_walk_queue.sv
+rtl/sng_leg_state.sv
+rtl/sng_mul_32x33.sv
+rtl/sng_fanout_port.sv
+rtl/sng_fanout.sv
+rtl/sng_ppe.sv
+rtl/sng_islip_sched.sv
+rtl/sng_xbar_pool.sv
+rtl/sng_xbar.sv
+rtl/sng_bank_pkg.sv
+rtl/sng_csa_merge.sv
+rtl/sng_accum_update.sv
+rtl/sng_accum_bank.sv
+rtl/sng_resolver_pkg.sv
+rtl/sng_resolver_margin.sv
+rtl/sng_trigger_queue.sv
+rtl/sng_resolver_lane.sv
+rtl/sng_trigger_merge.sv
+rtl/sng_resolver.sv
+rtl/sng_scrub_pkg.sv
+rtl/sng_scrub_dot.sv
+rtl/sng_scrubber.sv
+rtl/sng_regs_pkg.sv
+rtl/sng_axil_slave.sv
+rtl/sng_counters.sv
+rtl/sng_table_window.sv
+rtl/sng_regs.sv
+rtl/sng_bg_split.sv
+rtl/sng_bg_arb.sv
+rtl/sng_nav_pub.sv
 rtl/sng_top.sv
