@@ -4,8 +4,13 @@ Design review
 Before any RTL was written, the architecture was checked against the requirements by working concrete cases through
 it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the latency,
 throughput and buffering budgets. Each fault below is shown by its failing case. The fixes are part of the design and
-of the Sunangelo-INAV specification. A second pass over the revised plan found the six faults listed after the first
-table. A covering test marked planned does not exist yet.
+of the Sunangelo-INAV specification. The second table holds the faults that a second pass over the revised plan
+found, and one that the leg-pipeline model found later.
+
+The last column names the tests that cover each case, as ``bench::test`` for a testbench (``make test
+BENCHES=<bench>``), by task for the crossbar proof (``make formal``) and by file for the protocol models (``make
+model``). The top-level tests (``top``, ``top_long``) are still being brought up, so a row that only they cover is
+closed once they pass.
 
 First review
 ------------
@@ -25,7 +30,7 @@ First review
        6 applies a second time.
      - high
      - A record applied after its frame committed sets C = S = s + 1.
-     - Planned: directed sequencer test with this sequence, and the A/B message model.
+     - tracker::test_committed_frame_sequence, tracker::test_sequence_table, model ``ab_protocol.m``
    * - R2
      - An epoch counted as drained once the bank applied its updates, while a trigger still sat in the resolver or a
        backpressured trigger queue. The verdict message could overtake it, and with slot reuse a trigger of a killed
@@ -33,85 +38,85 @@ First review
      - high
      - An update retires only when the resolver has evaluated it and its trigger has left the stream. A verdict
        message waits for its epoch and every older one.
-     - Planned: top-level test with trigger backpressure and kills, checking that every trigger precedes its tag's
-       single verdict message.
+     - tracker::test_drain_order_stalled, resolver::test_verdict_merge, top::RandomTrafficTest,
+       top::LaneBehindBackpressureTest
    * - R3
      - A corrupt sequence number in a frame with a bad FCS looked like a gap. The hold expired, the gap epoch moved,
        and after the kill every leg of the channel stayed suspect.
      - high
      - A gap is declared only for a record whose frame has committed, and a kill discards it.
-     - Planned: directed test with a corrupt sequence number in a frame with a bad FCS, expecting no gap and no
-       suspect leg.
+     - tracker::test_killed_gap, top::CorruptSequenceNoGapTest
    * - R4
      - A snapshot (sequence 200) waited behind a long walk while 201 to 204 were lost and 205 declared a gap. The old
        snapshot then took the new epoch and made the leg fresh.
      - high
      - Every record carries its channel's gap epoch as a stamp. A snapshot stores its own stamp, and quotes and trades
        compare theirs.
-     - Planned: snapshot delayed behind a 1,024-entry walk across a gap.
+     - slice::test_suspect_and_snapshots, top_long::SnapshotBeforeGapTest
    * - R5
      - The weight swap rebuilt only the NAV. A halted leg that became critical in the new set left bad-critical at 0,
        the basket fired, and a later resume drove the count to -1. Coverage and the ETF scale stayed stale as well.
      - high
      - Swap and scrub recompute the NAV, coverage, bad-critical count and ETF fields together.
-     - Planned: swap test with a halted leg that becomes critical and a changed creation-unit size, checked against
-       the model.
+     - scrub::test_swap_halted_critical
    * - R6
      - The scrubber read a value, its write waited 64 cycles on the background port, a committed tick landed, and the
        write erased it.
      - high
      - Corrections enter the update pipeline as differences against a value read together with the touched flag.
        Overwritten fields are written only if the basket is still untouched.
-     - Planned: swap in the middle of a burst, and scrubbing under traffic, with exact final values.
+     - scrub::test_traffic_and_swap, scrub::test_walk_during_recompute, bank::test_corrections_race_updates,
+       top::WeightSwapMidBurstTest
    * - R7
      - Frame F was killed while the twin's tick on the same ETF leg waited. The twin's walk was queued before F's
        undo, and the undo overwrote the newer ETF price.
      - medium
      - A killed speculation entry leaves the buffer, and a stalled record of its leg proceeds, only once the undo walk
        is queued.
-     - Planned: kill while the same ETF leg's next tick waits, with the ETF price checked after.
+     - slice::test_kill_while_next_tick_waits, top::KillWhileNextTickWaitsTest
    * - R8
      - The A copy on slot X fired and was killed, and its undo re-armed the basket. The good B copy's committed
        update still found X in the slot mask and was blocked, with no retry.
      - medium
      - Committed slots never block. A killed slot blocks only while the basket holds a contribution of it that has
        not been undone, counted per slot in the bank row.
-     - Planned: corrupt A and good B copy of one sequence number. The B tick triggers exactly once, and the A trigger
-       is followed by a kill message.
+     - tracker::test_corrupt_a_good_b, resolver::test_purity, top::CorruptAGoodBTest
    * - R9
      - A halt of critical leg L queued behind a 200-cycle walk. A quote on leg M in another slice reached the basket
        first and fired.
      - medium
      - A global trigger inhibit is held while any walk that removes freshness is in flight, until its epoch drains.
-     - Planned: halt of a critical leg behind a long walk while another leg of the basket ticks, expecting no
-       trigger.
+     - tracker::test_gap_inhibit, top::HaltBehindLongWalkTest
    * - R10
      - Under saturated uniform traffic one input took the whole shared side-buffer pool (occupancy 33, 1, 1, 1, 1, 1,
        1, 1). A cycle model gave 72 percent with 32 shared entries and 79 percent even with 256.
      - high
      - A per-input cap and a pool sized for saturation: 160 shared entries, cap 64, one reserved entry per input.
-     - Planned: saturated uniform crossbar test at 92 percent or more, with a sizing model in the crossbar
-       testbench.
+     - xbar::test_saturated_uniform, xbar::test_pool_sizing, xbar::test_model_agreement,
+       xbar_small_pool::test_model_agreement
    * - R11
      - Two iSLIP iterations need four priority encoders in series plus masking, about 3.2 to 3.8 ns at the slow
        corner, against a 3.125 ns cycle.
      - high
-     - The second iteration may run in the next cycle on the requests the first left unmatched. First-iteration
-       matches transfer at once, so the idle latency stays at 2 cycles.
-     - Planned: crossbar synthesis and timing, a latency test, and a formal matching proof on the pipelined form.
+     - The second iteration runs in the same cycle as the first, because the scheduler met the 3,125 ps cycle with
+       margin in synthesis. Built alone with ``make synth-unit UNIT=sng_islip_sched``, it met the cycle with 54 ps
+       of slack (2 ps by the layout estimate) although 1 ns on each side of its ports was reserved for neighbouring
+       logic, so its request-to-grant path takes about 1 ns. The pipelined form reached only about 82 percent in the
+       sizing model. The idle latency stays at 2 cycles.
+     - xbar::test_idle_latency, xbar::test_saturated_uniform, formal ``xbar_matching`` tasks matching and wait
    * - R12
      - With every basket firing, 8-deep trigger queues filled and the banks stalled behind a stream of one message a
        cycle. The hot-leg walk took about 985 cycles.
      - medium
      - Trigger queues of 128 entries per resolver lane.
-     - Planned: hot-leg test with every basket firing, all updates done within 560 cycles.
+     - resolver::test_hot_leg_burst, slice::test_hot_leg_rate, top::HotLegTest, top_long::HotLegAllFireTest
    * - R13
      - A one-port leg memory had to serve one read and one write per record plus the scanner, 0.5 + 0.5 + 1/16
        accesses a cycle.
      - medium
      - Leg state words sit in a one-read one-write memory. The slice rate was restated as 0.25 records a cycle per
        engine at fan-out eight.
-     - Planned: line-rate test with minimum-size frames at fan-out eight, expecting no drop.
+     - parser::test_minimum_frames_latency, top::LineRateTest, top_long::LineRateLongTest
 
 The line-rate figures were corrected at the same time. An untagged one-record frame arrives every 10.0 cycles per
 lane.
@@ -135,38 +140,48 @@ Second review
      - medium
      - An arm change made while the basket's slot mask holds speculative slots, or killed slots with a non-zero
        count, is provisional. It is kept when they all commit and reversed when any is killed.
-     - Planned: resolver test with a killed tick between two true evaluations.
+     - resolver::test_provisional_arming, top::KilledFrameNoRearmTest
    * - S2
      - Verdicts aliased when a lane ran 64 frames behind. The 6-bit tag of frame n + 64 matched frame n, so a verdict
        on the side path could be taken for the other frame.
      - high
      - Frames carry an 8-bit internal number taken when their first record enters the lane record queue. The
        sequencer does not forward frame n + 64 until frame n has drained.
-     - Planned: lane held 64 frames behind its twin, with kills on both.
+     - tracker::test_frame_reuse_hold, tracker::test_verdict_alias, top::LaneBehindBackpressureTest, model
+       ``ab_protocol.m``
    * - S3
      - A halt lost in a gap was forgotten at the snapshot. The snapshot rebuilt bid and ask and left the leg marked
        as trading, so a halted leg counted as fresh.
      - high
      - Snapshots carry a halted flag, which sets or clears the leg's halted state.
-     - Planned: gap over a halt, then a snapshot with the flag set, expecting the leg not fresh.
+     - slice::test_suspect_and_snapshots, top::HaltLostInGapTest
    * - S4
      - The price band needs a reference price, and nothing supplied one. The first tick after the open could not be
        checked.
      - high
      - The host loads each leg's reference. Only accepted trades move it, under the same speculation as a price.
-     - Planned: outlier as the first tick after the open, and a killed trade that restores the reference.
+     - slice::test_outlier_first_tick, slice::test_chain_within_frame, top::OutlierAfterOpenTest
    * - S5
      - The gap inhibit ended with a suspect leg still counted fresh. The scanner skipped a leg that was in the
        speculation buffer during its sweep, and the sweep finished without it.
      - high
      - During a sweep begun after a gap, a scanner revisits every leg it skipped for the speculation buffer once the
        entry leaves, and finishes the sweep only then.
-     - Planned: gap while a leg of the channel is held in the speculation buffer, expecting no trigger until its
-       status walk.
+     - slice::test_suspect_and_snapshots, tracker::test_gap_inhibit. No test yet checks at the top level that no
+       trigger leaves before the status walk.
    * - S6
      - A large, active basket never finished its scrub or swap, because any update during the recompute forces a
        retry.
      - medium
      - Open. The retry rule and its consequence are stated in the specification, and a swap should be run while the
        market is closed.
-     - Planned: scrub and swap under steady traffic on one basket, checking that the retry is counted.
+     - scrub::test_touched_retry, scrub::test_walk_during_recompute (the retry is counted). A swap held on one busy
+       basket is not yet covered.
+   * - S7
+     - A leg ticked twice under one slot, and the slot was killed. The basket counted every tick, the leg's
+       single undo took one off, and the killed slot kept blocking the basket until its release. Found by the
+       leg-pipeline model.
+     - medium
+     - A basket counts a leg once per slot. The first walk of a speculation entry and its undo carry a flag, and only
+       flagged updates change the per-slot count.
+     - slice::test_chain_within_frame, bank::test_slot_counts, model ``leg_pipeline.m``

@@ -201,7 +201,9 @@ The lane filter of each lane passes a frame when all of these hold:
 - The IPv4 header has no fragment offset and no more-fragments flag (``DF`` may be set).
 - The UDP destination port equals ``LANE_FILTER.UDP_PORT``.
 
-Filter settings are taken at the start of each frame. A change never affects a frame already in progress.
+The lane settings (``LANE_ENABLE``, ``VLAN_REQUIRED``, ``LANE_FILTER`` and ``MAX_FRAME``) are sampled in the cycle
+after the frame's first beat is accepted and held until the frame ends. A change therefore applies from the next frame
+on and never affects a frame already in progress.
 
 Frame checks
 ~~~~~~~~~~~~
@@ -346,11 +348,12 @@ and send no verdict. A frame's tag is ``{lane, frame number bits 5:0}``, 8 bits,
 Each numbered frame sends one verdict, commit or kill with its reason, on a side path that bypasses the lane record
 queue. The verdict is sent at the frame's end, or as soon as a kill is known, whichever comes first. The sequencer
 therefore learns the verdict even while the frame's records still wait in the queue. Records of a killed frame that
-have not yet left the sequencer are discarded there (``KILLED``). Records of a frame that has committed before they
-reach the sequencer are forwarded as committed.
+have not yet left the sequencer are discarded there and count ``KILLED``, whatever their channel or type. Records of a
+frame that has committed before they reach the sequencer are forwarded as committed.
 
-The sequencer does not forward any record of frame ``n + 64`` of a lane until every piece of work of frame ``n`` has
-drained, so a tag is never in flight twice.
+The sequencer does not forward any record of frame ``n + 64`` of a lane until the tag of frame ``n`` is free again.
+The tag frees once every piece of work of frame ``n`` has drained and, if the tag appeared on a trigger, its verdict
+message has been queued for the trigger stream. A tag is therefore never in flight twice.
 
 Channels and sequencing
 -----------------------
@@ -374,6 +377,8 @@ each lane is checked against its channel in every cycle. For a record with seque
      - duplicate of a committed twin, discarded (``DUPLICATE``)
    * - owned by another frame and ``s >= C``
      - waits at the lane head until the owner's verdict
+   * - ``C <= s < S``, owned by its own frame
+     - repeated within its own frame, discarded (``DUPLICATE``)
    * - ``s == S``, own frame not yet verdicted
      - applied speculatively, ``S = s + 1``, owner = this frame
    * - ``s == S``, own frame committed
@@ -392,20 +397,25 @@ so the two lanes of a venue cannot deadlock on each other.
 A gap is declared only for a record whose own frame has committed. While the frame is unverdicted the record waits at
 the lane head, and a kill discards it without a gap. The ``GAP_HOLD`` time counts from the cycle the record reaches the
 head of its lane. A declared gap accepts the record with ``C = S = s + 1``, increments the channel's gap epoch (16-bit,
-wrapping), counts ``GAP`` and sets the gap interrupt.
+wrapping), counts ``GAP`` and sets the gap interrupt. The record also counts as it would without the gap
+(``APPLIED``, ``HEARTBEAT`` or ``BAD_TYPE``).
 
 A channel starts unsynchronized after reset. The first record of an unsynchronized channel, from either lane, waits at
 its lane head for its frame's verdict. If the frame commits, the channel becomes synchronized with ``C = S = s + 1``
-and the record is applied as committed. If the frame is killed, the record is discarded and the channel stays
-unsynchronized. You can also set a channel's state through the channel table.
+and the record is applied as committed. Records with lower sequence numbers, from either lane, are then duplicates.
+If the frame is killed, the record is discarded and the channel stays unsynchronized. You can also set a channel's
+state through the channel table.
 
 Speculation slots
 ~~~~~~~~~~~~~~~~~
 
 A record forwarded before its frame's verdict needs one of 8 speculation slots, which the sequencer takes for the
 frame at its first such record. If no slot is free, the record waits until a slot frees or its frame's verdict
-arrives. A slot is freed when its frame has a verdict, its records have passed leg state, any undo walks have been
-queued, and everything it caused has drained. Records forwarded after their frame committed need no slot.
+arrives. Records forwarded after their frame committed need no slot.
+
+A slot is freed after two drains that follow its frame's verdict. The first is the drain of the epoch that was current
+at the verdict, which covers every record of the frame. The second is the drain of the epoch that is current when the
+first ends, which covers the undo and status-only walks that the kill queued.
 
 Gap epochs and stamps
 ~~~~~~~~~~~~~~~~~~~~~
@@ -433,12 +443,22 @@ Symbol lookup
 
 Each slice maps a 64-bit instrument ID to its local leg index through a two-way cuckoo hash table. Way ``w`` (0 or 1)
 looks in bucket ``bucket_hash(id, w)``, and each bucket has two slots, so an ID can sit in one of four places. A record
-whose ID is in neither bucket is dropped (``LOOKUP_MISS``). Inserts and deletes through the symbol table never make the
-lookup of another ID miss, and an inserted ID hits from the cycle its command completes.
+whose ID is in neither bucket is dropped (``LOOKUP_MISS``). Symbol table commands never delay a lookup and never make
+the lookup of another ID miss, and an inserted ID hits from the cycle its command completes.
 
-An insert that finds no free place moves resident IDs to their other bucket, at most 32 moves. If that search fails,
-the insert changes nothing, ends with ``ERROR``, counts ``INSERT_FAIL`` and sets the insert-failure interrupt. Five IDs
-that share both buckets can never all be held, so the fifth insert fails.
+An insert takes the first free place of its two buckets in the order way 0 slot 0, way 0 slot 1, way 1 slot 0, way 1
+slot 1. If all four are held, it searches a path of resident IDs to move, starting in its way 0 bucket. At step ``k``
+(0 first) the victim is the ID in the slot given by bit 1 of ``k``, or in the other slot if that place is already on
+the path, and the search goes on in the victim's bucket of the other way. The path ends at the first bucket
+with a free slot (slot 0 first). Each victim then moves one step along the path, starting at the free end, and the new
+ID takes the place of the first victim.
+
+The search fails when both slots of a bucket are already on the path, or when the bucket reached after the 32nd victim
+has no free slot. A failed insert changes nothing, ends with ``ERROR``, counts ``INSERT_FAIL`` and sets the
+insert-failure interrupt. Five IDs that share both buckets can never all be held, so the fifth insert fails.
+
+An insert that moves ``n`` IDs (1 to 32) answers ``4n + 3`` cycles after the slice takes the command, so 7 to 131
+cycles. A failed insert answers within 66 cycles.
 
 Leg state
 ~~~~~~~~~
@@ -490,21 +510,29 @@ Staleness
 
 A 16-bit time base counts up by one every ``TIME_PRESCALE + 1`` cycles. A leg becomes stale when the time base is
 more than its staleness limit ahead of its update time, computed modulo 2\ :sup:`16`. A limit of 0 turns the check
-off. The staleness scanner of each slice visits the legs in turn, 0 to 2,559, using at least one leg memory cycle in
-16, so a sweep takes about 41,000 cycles on an idle slice. It sets stale (``STALE``) where the limit has passed, and it
-requests a status-only walk wherever a leg's fresh state differs from its counted-fresh flag (because it went stale or
-suspect, or because the host changed its reference). Stale stays set until the next accepted quote, trade or snapshot.
+off. The staleness scanner of each slice visits the legs in turn, 0 to 2,559, one leg every 16 cycles, so a sweep
+takes 40,960 cycles on an idle slice. The scanner waits while the slice's walk queue is full, so a sweep can take
+longer under load. It sets stale (``STALE``) where the limit has passed, and it requests a status-only walk wherever a
+leg's fresh state differs from its counted-fresh flag (because it went stale or suspect, or because the host changed
+its reference). Stale stays set until the next accepted quote, trade or snapshot.
+
+Because the age wraps at 65,536 ticks, a leg that the scanner does not visit between its limit and that age looks
+fresh again. Keep every staleness limit below 65,536 ticks by at least one sweep, which is 128 ticks at the default
+prescale (a limit under 65,408), and by more on a slice that is often busy.
 
 Speculation in leg state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Leg memory holds committed state only. Each slice has a 16-entry speculation buffer holding every leg with an
-uncommitted change, with its slot, its committed and speculative values and status. A record for a leg that is in the
-buffer under another slot stalls the slice until that slot has a verdict. A record under the same slot chains on the
-speculative values. When the slot commits, the entry is written to leg memory. When it is killed, an undo walk of the
-leg is queued with the committed values, and only then does the entry leave the buffer and a stalled record of that
-leg proceed. Every bank therefore sees a leg's undo before the leg's next walk. Records of a killed slot that reach leg
-state later are dropped (``KILLED``). ``UNDO`` counts every undo walk queued.
+uncommitted change, with its slot and its speculative values and status. A record for a leg that is in the buffer
+under another slot stalls the slice until that slot has a verdict. A record under the same slot chains on the
+speculative values. When the slot commits, the entry is written to leg memory.
+
+When the slot is killed, the entry is dropped and leg memory keeps the committed values. If any record of the leg
+walked under the slot, one undo walk of the leg is queued with the committed values (``UNDO``). If none walked but the
+leg's fresh state no longer matches its counted-fresh flag, a status-only walk is queued instead. Only then does the
+entry leave the buffer and a stalled record of that leg proceed, so every bank sees a leg's undo before the leg's next
+walk. Records of a killed slot that reach leg state later are dropped (``KILLED``).
 
 Walks
 -----
@@ -539,8 +567,9 @@ is the creation-unit size (CU, positive).
        (overwritten, 64-bit and 32-bit), bad-critical -= 1 on a gain and += 1 on a loss, no coverage
 
 The ETF entry is always critical whatever its flag. An undo walk uses the same list, order and crossbar inputs as the
-walk it reverses, with the changes negated and the committed prices for the ETF entry. A status-only walk carries no
-price change.
+walk it reverses, with the changes negated and the committed prices for the ETF entry, provided the leg's list pointer
+has not changed in between (see Leg configuration). A status-only walk carries no price change and leaves the ETF
+fields as they are.
 
 Bank ``basket mod 8`` holds a basket, at row ``basket / 8``, so an ascending list rotates across the banks. Updates to
 one basket from different legs meet in its bank in an order that is free. Sums do not depend on it, so the final values
@@ -580,7 +609,9 @@ Arming is kept per basket and side. Both sides are armed after reset. Firing dis
 finds the condition false re-arms it. An evaluation that is inhibited or blocked by the purity rule changes nothing,
 and neither does one whose condition holds but whose other gates are shut. Undo, status-only and scrubber updates
 never fire, but they do re-arm. No trigger is made for an update whose slot has been killed by the time it is
-evaluated, and such an update changes no arming.
+evaluated, and such an update changes no arming. Undo updates are the exception. Their own killed slot blocks them
+only while the basket's count for that slot is non-zero, so of a slot's undos only the one that brings the count to
+zero can re-arm.
 
 An arm change made by an evaluation whose basket slot mask holds speculative slots, or killed slots with a non-zero
 count, is provisional on those slots. It is kept when they all commit and reversed when any of them is killed. For
@@ -592,10 +623,14 @@ Trigger purity
 
 Each basket keeps an 8-bit mask of the slots that have contributed to it. Speculative and undo updates set their slot's
 bit, and a slot's bit is cleared in every basket when the slot is freed. The bank also counts, per basket and slot,
-the legs whose speculative walk has reached the basket and whose undo has not. An update may fire only if no other
-slot in the mask is still speculative, and no killed slot in the mask has a non-zero count. Committed slots never
-block. A blocked evaluation is not retried, and the next update of the basket evaluates again. ``BLOCKED`` counts every
-side that would have fired but for the purity rule or the trigger inhibit.
+the legs whose speculative walk has reached the basket and whose undo has not. A leg counts once per slot however
+often it ticked under the slot: its first walk under the slot adds one and its single undo takes one off. A killed
+slot therefore stops blocking a basket once the undo of each of its legs has reached it.
+
+An update may fire only if no other slot in the mask is still speculative, and no killed slot in the mask has a
+non-zero count. Committed slots never block. A blocked evaluation is not retried, and the next update of the basket
+evaluates again. ``BLOCKED`` counts every side that would have fired but for the purity rule, a killed slot of its own
+or the trigger inhibit.
 
 Trigger inhibit
 ~~~~~~~~~~~~~~~
@@ -613,8 +648,8 @@ Work is grouped into four drain epochs. The current epoch advances every 32 cycl
 record, walk and update carries the epoch that was current when it was made, and undo and status-only walks take the
 epoch current when they are requested. An update retires when the resolver has evaluated it and any trigger it made
 has left the trigger stream. An epoch has drained when it is not current and no record, walk, update or trigger of it
-remains anywhere in the block. Verdict messages, slot release, tag reuse, the scrubber and the inhibit wait on drained
-epochs.
+remains anywhere in the block, and it counts as drained only once every older epoch has drained as well. Verdict
+messages, slot release, tag reuse, the scrubber and the inhibit wait on drained epochs.
 
 Trigger stream
 ~~~~~~~~~~~~~~
@@ -672,10 +707,14 @@ basket is still untouched, so a correction never erases an update that arrived m
 
 Writing 1 to ``CTRL.SWAP_START`` starts the end-of-day weight swap. The swap takes the baskets in ascending order. For
 each it sets rebuilding, switches the basket to the other weight set, recomputes every field from the new set and that
-set's cash as above, corrects the row and clears rebuilding. A rebuilding basket never fires. While a swap runs the
-fan-out engines walk both lists of each leg and keep the entries whose basket is on that list's set, and scrub passes
-pause. A basket whose recompute is spoiled by an update is retried at once. When every basket is done, ``SWAP`` counts,
-the swap-done interrupt is set and ``STATUS.SWAP_ACTIVE`` clears. A ``SWAP_START`` written during a swap is ignored.
+set's cash as above, corrects the row and clears rebuilding. If the correction had to write the ETF fields, the
+basket is checked once more before rebuilding clears, because an update that arrived meanwhile keeps the ETF write out.
+A rebuilding basket never fires. While a swap runs the fan-out engines walk both lists of each leg and keep the entries
+whose basket is on that list's set, and scrub passes pause. A basket whose recompute is spoiled by an update counts
+``RETRY`` and is retried at once. A rebuild counts neither ``PASS`` nor ``CORRECT`` and sets no scrub-correction
+interrupt. When every basket is done, ``SWAP`` counts, the swap-done interrupt is set and ``STATUS.SWAP_ACTIVE``
+clears. A ``SWAP_START`` written during a swap is ignored. A swap over 1,024 quiet baskets is estimated at about
+90,000 cycles.
 
 Any update to a basket during its recompute forces a retry. A large basket whose legs tick faster than one recompute
 takes can therefore never finish its check. A swap reaching such a basket stays on it, and the basket stays rebuilding
@@ -690,7 +729,8 @@ NAV publisher
 
 When ``CTRL.PUBLISH_ENABLE`` is set, the publisher reads the baskets in ascending order, 0 to 1,023 and round again,
 and sends one ``nav_msg_t`` per basket on the NAV stream, starting at most one message every ``PUBLISH_INTERVAL``
-cycles (0 means as fast as the stream takes them). Values include speculative contributions.
+cycles. With 0 the banks set the rate. The publisher keeps at most four reads in flight, so it sends at most four
+messages per round trip through the background ports (see Basket rows). Values include speculative contributions.
 
 .. list-table::
    :header-rows: 1
@@ -925,6 +965,10 @@ event ``e`` of group instance ``i`` is at ``base + i * stride + 4 * e``.
 A sequencer event counts on the lane that the record came from. Addresses between the counters of a group return
 ``SLVERR``.
 
+Up to 16 sides can be blocked in one cycle, two for each bank, and ``BLOCKED`` takes them from a 16-bit backlog at
+one count a cycle. The counter can therefore trail the events, and a clear does not empty the backlog. Read it while
+the block is idle for an exact figure. A backlog above 65,535 wraps and loses counts.
+
 Table window
 ~~~~~~~~~~~~
 
@@ -1015,7 +1059,7 @@ Symbol table
 
 For an insert or delete, ``TBL_DATA`` holds the ID in bits 63:0 and, for an insert, the leg index in bits 75:64. A
 read takes an address with bit 15 clear to read one place of the table (bit 11 way, bits 10:1 bucket, bit 0 slot), or
-with bit 15 set to search for the ID in ``TBL_DATA`` bits 63:0. Bits 14:12 must be 0. An insert of an ID that is
+with bit 15 set to search for the ID in ``TBL_DATA`` bits 63:0. Bits 14:12 are ignored. An insert of an ID that is
 already present moves it to the new leg index. A search or delete of an absent ID ends with ``ERROR``.
 
 .. list-table:: Response word
@@ -1036,6 +1080,23 @@ already present moves it to the new leg index. A search or delete of an absent I
      - moves that an insert made
    * - 95
      - the ID was present before the command
+
+.. list-table:: What each command returns
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Command
+     - Response word
+   * - read of a place
+     - the entry at the place (valid clear if it is empty) and the place, bit 95 clear
+   * - search
+     - the entry found, its place and bit 95 set
+   * - insert
+     - the new entry with valid set, its place, the moves made and bit 95
+   * - delete
+     - the removed entry with valid set, its place and bit 95 set
+   * - failed insert
+     - the moves made, every other bit 0
 
 Leg configuration
 ^^^^^^^^^^^^^^^^^
@@ -1064,7 +1125,9 @@ Leg configuration
      - venue
 
 Write a leg's configuration only while none of its records is in flight. A record sees either the old or the new
-configuration.
+configuration. For the list pointers this includes the time the leg spends in the speculation buffer (bit 166 of its
+state word), because an undo walk reads the pointer when it runs and would otherwise reverse the change on the wrong
+baskets.
 
 Leg state word
 ^^^^^^^^^^^^^^
@@ -1155,10 +1218,14 @@ Basket rows
 ^^^^^^^^^^^
 
 A write initializes the basket in address bits 9:0 in its bank: NAV bid and ask are set to the cash, coverage and the
-ETF fields to 0, bad-critical to the given count and rebuilding to the given flag. Do it while the basket's legs hold
-no price, and give bad-critical as the number of critical entries of the basket, the ETF entry included. The request
-goes to bank ``basket mod 8`` through the bank's background port, which serves it in an idle cycle or after at most 64
-cycles of waiting.
+ETF fields to 0, bad-critical to the given count and rebuilding to the given flag. The slot mask and slot counts are
+cleared and touched is set. Do it while the basket's legs hold no price, and give bad-critical as the number of
+critical entries of the basket, the ETF entry included.
+
+The request goes to bank ``basket mod 8`` through the bank's background port, which serves it in an idle cycle or
+after at most 64 cycles of waiting. The register block, the scrubber and the NAV publisher take turns at that port, so
+a request can also wait behind one request of each of the other two, up to about three times as long. This stays well
+inside the table command timeout.
 
 .. list-table:: Write word
    :header-rows: 1
@@ -1191,6 +1258,9 @@ The value is ``sum + carry`` modulo 2\ :sup:`80`. A read does not change the tou
    * - 3
      - 31:0 raw ETF bid, 63:32 raw ETF ask, 111:64 slot counts (slot ``s`` in bits ``64+6s+5:64+6s``), 119:112 slot
        mask, 120 touched, 121 rebuilding
+
+A slot's count is meaningful only while its mask bit is set. A freed slot can leave a stale count behind, and the
+count restarts from 0 when the bit is next set.
 
 Scrubber tables
 ^^^^^^^^^^^^^^^
@@ -1278,12 +1348,16 @@ Requests that meet
      - Outcome
    * - A and B copies of one sequence number at the two lane heads in one cycle
      - exactly one is applied, the other is a duplicate or waits on it, and which one goes first is free
+   * - a frame's verdict and a record checked at a lane head in one cycle
+     - the record is decided on the channel state before the verdict, and the verdict applies after it
    * - two records of one leg
      - applied in the order the sequencer forwarded them
    * - records of different venues in one slice
      - order free
    * - a record and the undo of the same leg
      - the undo reaches every bank before the record's walk
+   * - updates of one basket from two walks of one leg
+     - applied in walk order
    * - updates of one basket from different legs
      - order free, final values exact
    * - two speculative frames that need the last free slot
@@ -1294,6 +1368,8 @@ Requests that meet
      - the write waits until the change is committed or undone
    * - channel write and an unverdicted owner
      - the write ends with ``ERROR``
+   * - channel write and a record of that channel at a lane head in one cycle
+     - the write goes first, and the record waits one cycle and is checked against the written state
    * - symbol insert or delete and a lookup
      - the lookup of every other ID hits, the looked-up ID as before or after the command
    * - basket row read and an update of that basket
