@@ -58,3 +58,9 @@ mutants:
 .PHONY: formal
 formal:
 	$(MAKE) -C formal
+
+.PHONY: coverage
+coverage:
+	rm -f $(BUILD)/verilator/*/coverage.dat
+	SNG_COVERAGE=1 python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
+	python3 dv/coverage.py
