@@ -23,31 +23,30 @@ module sng_xbar
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned HELD_W = $clog2(SHARED + XBAR_PORTS + BANKS * OUT_DEPTH + 1);
 
-  logic [XBAR_PORTS-1:0]                           in_valid;
-  logic [XBAR_PORTS-1:0]                           in_ready;
-  upd_t [XBAR_PORTS-1:0]                           in_upd;
-  logic [XBAR_PORTS-1:0][   BANK_W-1:0]            in_bank;
-  logic [XBAR_PORTS-1:0][    BANKS-1:0]            voq_nonempty;
-  logic [XBAR_PORTS-1:0][    BANKS-1:0]            request;
-  logic [XBAR_PORTS-1:0][    BANKS-1:0]            grant;
-  logic [     BANKS-1:0]                           bank_granted;
-  logic [     BANKS-1:0]                           xfer_valid;
-  logic [     BANKS-1:0][    UPD_W-1:0]            xfer_data;
-  logic [     BANKS-1:0]                           avail;
-  logic [     BANKS-1:0]                           out_valid;
-  logic [     BANKS-1:0]                           out_ready;
-  logic [     BANKS-1:0]                           out_pop;
-  upd_t [     BANKS-1:0]                           out_upd;
+  logic [XBAR_PORTS-1:0]                in_valid;
+  logic [XBAR_PORTS-1:0]                in_ready;
+  upd_t [XBAR_PORTS-1:0]                in_upd;
+  logic [XBAR_PORTS-1:0][   BANK_W-1:0] in_bank;
+  logic [XBAR_PORTS-1:0][    BANKS-1:0] voq_nonempty;
+  logic [XBAR_PORTS-1:0][    BANKS-1:0] request;
+  logic [XBAR_PORTS-1:0][    BANKS-1:0] grant;
+  logic [     BANKS-1:0]                bank_granted;
+  logic [     BANKS-1:0]                xfer_valid;
+  logic [     BANKS-1:0][    UPD_W-1:0] xfer_data;
+  logic [     BANKS-1:0]                avail;
+  logic [     BANKS-1:0]                out_valid;
+  logic [     BANKS-1:0]                out_ready;
+  logic [     BANKS-1:0]                out_pop;
+  upd_t [     BANKS-1:0]                out_upd;
 
   // Output queues and their credits
-  logic [     BANKS-1:0][OUT_CNT_W-1:0]            credit_used_q;
-  logic [     BANKS-1:0][OUT_CNT_W-1:0]            out_count_q;
-  logic [     BANKS-1:0][OUT_PTR_W-1:0]            out_rd_q;
-  logic [     BANKS-1:0][OUT_PTR_W-1:0]            out_wr_q;
-  logic [     BANKS-1:0][OUT_DEPTH-1:0][UPD_W-1:0] out_q;
+  logic [     BANKS-1:0][OUT_CNT_W-1:0] credit_used_q;
+  logic [     BANKS-1:0][OUT_CNT_W-1:0] out_count_q;
+  logic [     BANKS-1:0][OUT_PTR_W-1:0] out_rd_q;
+  logic [     BANKS-1:0][OUT_PTR_W-1:0] out_wr_q;
 
   // Held updates per drain epoch
-  logic [    EPOCHS-1:0][   HELD_W-1:0]            epoch_held_q;
+  logic [    EPOCHS-1:0][   HELD_W-1:0] epoch_held_q;
 
   // Flatten the streams
   for (genvar i = 0; i < XBAR_PORTS; i++) begin : g_in
@@ -112,7 +111,6 @@ module sng_xbar
       avail[b] = credit_used_q[b] < OUT_CNT_W'(OUT_DEPTH);
       out_valid[b] = out_count_q[b] != '0;
       out_pop[b] = out_valid[b] && out_ready[b];
-      out_upd[b] = (out_rd_q[b] < OUT_PTR_W'(OUT_DEPTH)) ? out_q[b][out_rd_q[b]] : '0;
     end
   end
 
@@ -136,12 +134,18 @@ module sng_xbar
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
+  // Keep each bank's queue in its own array. One array for all banks would
+  // pass the 4,096-bit limit that synthesis sets on indexed flop arrays.
+  for (genvar b = 0; b < BANKS; b++) begin : g_queue
+    logic [OUT_DEPTH-1:0][UPD_W-1:0] entry_q;
+
+    always_ff @(posedge clk) begin
       if (xfer_valid[b]) begin
-        out_q[b][out_wr_q[b]] <= xfer_data[b];
+        entry_q[out_wr_q[b]] <= xfer_data[b];
       end
     end
+
+    assign out_upd[b] = (out_rd_q[b] < OUT_PTR_W'(OUT_DEPTH)) ? entry_q[out_rd_q[b]] : '0;
   end
 
   function automatic logic [OUT_PTR_W-1:0] next_slot(input logic [OUT_PTR_W-1:0] slot);

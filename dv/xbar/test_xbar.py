@@ -174,6 +174,48 @@ async def test_reserved_entry(dut):
 
 
 @cocotb.test()
+async def test_lone_input_to_cap(dut):
+    """One input fills every slot of its side buffer behind two held-back banks; the others keep moving."""
+    bench = XbarBench(dut, SEED)
+    await bench.start()
+    shared = dut_parameter(dut, "SHARED")
+    cap = dut_parameter(dut, "CAP")
+    slots = min(cap, shared + 1)
+    blocked = {0, 1}
+    bench.bank_ready = lambda bank: bank not in blocked
+
+    # Interleave two queues in input 0's memory until it stalls at its cap
+    step = [0]
+
+    def burst(port):
+        if port != 0:
+            return None
+        step[0] += 1
+        return 0 if step[0] * 5 % 7 < 3 else 1
+
+    bench.source = burst
+    await bench.run(slots + 40)
+    taken = bench.seq[0] - (bench.pending[0] is not None)
+    dut._log.info("input 0 holds %d updates (%d slots, %d in two bank queues), stalled %s", taken, slots,
+                  2 * OUT_DEPTH, bench.pending[0] is not None)
+    assert taken == slots + 2 * OUT_DEPTH, f"input 0 took {taken} updates"
+    assert bench.pending[0] is not None, "input 0 still accepted past its cap"
+
+    # Send input 1 to a free bank while input 0 stays full
+    bench.source = lambda port: 2 if port == 1 else burst(port)
+    before = bench.delivered_per_port[1]
+    await bench.run(200)
+    moved = bench.delivered_per_port[1] - before
+    dut._log.info("input 1 delivered %d updates in 200 cycles beside the full input 0", moved)
+    assert moved >= 190, f"input 1 moved only {moved} updates"
+
+    # Release the banks and read every slot back in order
+    blocked.clear()
+    await bench.drain()
+    dut._log.info("input 0 drained, %d updates delivered in order", bench.delivered_per_port[0])
+
+
+@cocotb.test()
 async def test_backpressure(dut):
     """Random offers and random bank backpressure: order and count hold."""
     bench = XbarBench(dut, SEED)

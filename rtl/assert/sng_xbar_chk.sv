@@ -7,9 +7,8 @@ module sng_xbar_chk
     parameter int unsigned CAP = 64,
     parameter int unsigned OUT_DEPTH = 3,
     localparam int unsigned INPUTS = XBAR_PORTS,
-    localparam int unsigned ENTRIES = SHARED + INPUTS,
-    localparam int unsigned IDX_W = $clog2(ENTRIES),
-    localparam int unsigned FREE_W = $clog2(ENTRIES + 1),
+    localparam int unsigned SLOTS = (CAP < SHARED + 1) ? CAP : SHARED + 1,
+    localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int unsigned SHARED_W = $clog2(SHARED + 1),
     localparam int unsigned CNT_W = $clog2(CAP + 1),
     localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1),
@@ -38,40 +37,52 @@ module sng_xbar_chk
 
     // Pool
     input logic [  INPUTS-1:0]                             spare_valid,
-    input logic [  INPUTS-1:0][      IDX_W-1:0]            spare,
+    input logic [  INPUTS-1:0][     SLOT_W-1:0]            spare,
     input logic [  INPUTS-1:0][      CNT_W-1:0]            held,
     input logic [SHARED_W-1:0]                             shared_used,
-    input logic [  FREE_W-1:0]                             free_count,
+    input logic [  INPUTS-1:0][      SLOTS-1:0]            free_map,
     input logic [  INPUTS-1:0][      BANKS-1:0][CNT_W-1:0] voq_count,
     input logic [  INPUTS-1:0]                             alloc,
-    input logic [  INPUTS-1:0][      IDX_W-1:0]            alloc_index,
+    input logic [  INPUTS-1:0][     SLOT_W-1:0]            alloc_slot,
     input logic [  INPUTS-1:0]                             release_entry,
-    input logic [  INPUTS-1:0][      IDX_W-1:0]            freed_index,
-    input logic [  INPUTS-1:0][      IDX_W-1:0]            dequeue_head,
+    input logic [  INPUTS-1:0][     SLOT_W-1:0]            release_slot,
+    input logic [  INPUTS-1:0][     SLOT_W-1:0]            dequeue_head,
     input logic [   BANKS-1:0]                             xfer_valid,
     input logic [   BANKS-1:0][XBAR_PORT_W-1:0]            xfer_input
 );
 
   logic [ INPUTS-1:0]                         take;
+  logic [ INPUTS-1:0]                         granted;
   logic [  BANKS-1:0]                         pop;
-  logic [ENTRIES-1:0]                         in_use_q;
-  logic [STAMP_W-1:0]                         stamp_q       [ENTRIES];
-  logic [ BANK_W-1:0]                         stamp_bank_q  [ENTRIES];
+  logic [ INPUTS-1:0][  SLOTS-1:0]            in_use_q;
+  logic [STAMP_W-1:0]                         stamp_q       [INPUTS][SLOTS];
+  logic [ BANK_W-1:0]                         stamp_bank_q  [INPUTS][SLOTS];
   logic [ INPUTS-1:0][STAMP_W-1:0]            arrivals_q;
   logic [ INPUTS-1:0][  BANKS-1:0][STAMP_W:0] last_out_q;
   logic [ INPUTS-1:0][  BANKS-1:0][     31:0] wait_q;
   logic [       31:0]                         outstanding_q;
-  logic                                       double_alloc;
-  logic                                       stray_release;
+  logic [ INPUTS-1:0]                         double_alloc;
+  logic [ INPUTS-1:0]                         stray_release;
+  logic [ INPUTS-1:0]                         stray_read;
+  logic [ INPUTS-1:0]                         collision;
   logic [ INPUTS-1:0]                         out_of_order;
   logic [ INPUTS-1:0]                         wrong_queue;
   logic [       31:0]                         held_sum;
   logic [       31:0]                         shared_sum;
   logic [       31:0]                         queued_sum;
   logic [ INPUTS-1:0][       31:0]            input_sum;
+  logic [ INPUTS-1:0][       31:0]            free_sum;
 
   assign take = in_valid & in_ready;
   assign pop  = out_valid & out_ready;
+
+  // Count free slots and note the inputs read this cycle
+  always_comb begin
+    for (int unsigned i = 0; i < INPUTS; i++) begin
+      granted[i]  = |grant[i];
+      free_sum[i] = 32'($countones(free_map[i]));
+    end
+  end
 
   // Sum the pool's own counters
   always_comb begin
@@ -101,17 +112,14 @@ module sng_xbar_chk
     end
   end
 
-  // Check entry ownership against a shadow map
+  // Check slot ownership against a shadow map, and that no read meets the
+  // write of its own memory, which would return the old word
   always_comb begin
-    double_alloc  = 1'b0;
-    stray_release = 1'b0;
     for (int unsigned i = 0; i < INPUTS; i++) begin
-      if (alloc[i] && in_use_q[alloc_index[i]]) begin
-        double_alloc = 1'b1;
-      end
-      if (release_entry[i] && !in_use_q[freed_index[i]]) begin
-        stray_release = 1'b1;
-      end
+      double_alloc[i]  = alloc[i] && (in_use_q[i][alloc_slot[i]] || !free_map[i][alloc_slot[i]]);
+      stray_release[i] = release_entry[i] && !in_use_q[i][release_slot[i]];
+      stray_read[i]    = granted[i] && !in_use_q[i][dequeue_head[i]];
+      collision[i]     = granted[i] && take[i] && dequeue_head[i] == spare[i];
     end
   end
 
@@ -122,10 +130,10 @@ module sng_xbar_chk
       wrong_queue[i]  = 1'b0;
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (grant[i][b]) begin
-          if (last_out_q[i][b][STAMP_W] && stamp_q[dequeue_head[i]] <= last_out_q[i][b][STAMP_W-1:0]) begin
+          if (last_out_q[i][b][STAMP_W] && stamp_q[i][dequeue_head[i]] <= last_out_q[i][b][STAMP_W-1:0]) begin
             out_of_order[i] = 1'b1;
           end
-          if (stamp_bank_q[dequeue_head[i]] != BANK_W'(b)) begin
+          if (stamp_bank_q[i][dequeue_head[i]] != BANK_W'(b)) begin
             wrong_queue[i] = 1'b1;
           end
         end
@@ -143,19 +151,19 @@ module sng_xbar_chk
     end else begin
       for (int unsigned i = 0; i < INPUTS; i++) begin
         if (alloc[i]) begin
-          in_use_q[alloc_index[i]] <= 1'b1;
+          in_use_q[i][alloc_slot[i]] <= 1'b1;
         end
         if (release_entry[i]) begin
-          in_use_q[freed_index[i]] <= 1'b0;
+          in_use_q[i][release_slot[i]] <= 1'b0;
         end
         if (take[i]) begin
-          stamp_q[spare[i]] <= arrivals_q[i];
-          stamp_bank_q[spare[i]] <= in_bank[i];
+          stamp_q[i][spare[i]] <= arrivals_q[i];
+          stamp_bank_q[i][spare[i]] <= in_bank[i];
           arrivals_q[i] <= arrivals_q[i] + 1'b1;
         end
         for (int unsigned b = 0; b < BANKS; b++) begin
           if (grant[i][b]) begin
-            last_out_q[i][b] <= {1'b1, stamp_q[dequeue_head[i]]};
+            last_out_q[i][b] <= {1'b1, stamp_q[i][dequeue_head[i]]};
           end
         end
       end
@@ -198,6 +206,16 @@ module sng_xbar_chk
     assert property (@(posedge clk) disable iff (!rst_n) held[i] == '0 |=> spare_valid[i]);
     a_ready_is_spare :
     assert property (@(posedge clk) disable iff (!rst_n) in_ready[i] == spare_valid[i]);
+    a_slots_total :
+    assert property (@(posedge clk) disable iff (!rst_n) free_sum[i] + 32'(held[i]) == SLOTS);
+    a_no_double_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n) !double_alloc[i]);
+    a_no_stray_release :
+    assert property (@(posedge clk) disable iff (!rst_n) !stray_release[i]);
+    a_read_held_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) !stray_read[i]);
+    a_no_read_write_collision :
+    assert property (@(posedge clk) disable iff (!rst_n) !collision[i]);
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       a_bounded_wait :
@@ -227,15 +245,11 @@ module sng_xbar_chk
 
   // Pool accounting
   a_pool_total :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + held_sum == ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum <= SHARED + INPUTS);
   a_shared_total :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(shared_used) == shared_sum);
   a_shared_limit :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used <= SHARED_W'(SHARED));
-  a_no_double_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) !double_alloc);
-  a_no_stray_release :
-  assert property (@(posedge clk) disable iff (!rst_n) !stray_release);
 
   // Nothing lost or duplicated between the ports
   a_conserve :
@@ -269,12 +283,12 @@ bind sng_xbar sng_xbar_chk #(
     .spare        (u_pool.spare_q),
     .held         (u_pool.held_q),
     .shared_used  (u_pool.shared_used_q),
-    .free_count   (u_pool.free_count_q),
+    .free_map     (u_pool.free_q),
     .voq_count    (u_pool.count_q),
     .alloc        (u_pool.alloc),
-    .alloc_index  (u_pool.alloc_index),
+    .alloc_slot   (u_pool.alloc_slot),
     .release_entry(u_pool.release_entry),
-    .freed_index  (u_pool.freed_index),
+    .release_slot (u_pool.read_slot_q),
     .dequeue_head (u_pool.dequeue_head),
     .xfer_valid   (u_pool.xfer_valid_q),
     .xfer_input   (u_pool.xfer_input_q)
