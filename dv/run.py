@@ -152,7 +152,7 @@ def run_bench(name, bench, sim, seed):
     except subprocess.TimeoutExpired:
         return name, None, f"wall-clock limit of {bench.get('timeout_s', 600)} s", time.time() - start
     outcomes = read_results(results)
-    note = "" if code == 0 else f"simulator exit {code}, see {log.relative_to(ROOT)}"
+    note = "" if code == 0 else f"simulator exit {code}, see {os.path.relpath(log, ROOT)}"
     return name, outcomes, note, time.time() - start
 
 
