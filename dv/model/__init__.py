@@ -1,0 +1,15 @@
+# Sunangelo-INAV reference model
+
+from .records import Record, QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, FLAG_HALTED
+from .parser import FrameCheck, FrameOutcome, LaneFilter
+from .hashes import bucket_hash, slice_hash
+from .state import Entry, LegConfig, Leg, BasketConfig, Basket, Tables
+from .inav import InavModel, Trigger
+from .checks import OutputChecker
+
+__all__ = [
+    "Record", "QUOTE", "TRADE", "HALT", "RESUME", "SNAPSHOT", "HEARTBEAT", "FLAG_HALTED",
+    "FrameCheck", "FrameOutcome", "LaneFilter", "bucket_hash", "slice_hash",
+    "Entry", "LegConfig", "Leg", "BasketConfig", "Basket", "Tables",
+    "InavModel", "Trigger", "OutputChecker",
+]

@@ -1,0 +1,343 @@
+# Record-level model of the whole block
+
+from collections import defaultdict, deque
+from dataclasses import dataclass, field
+
+from .parser import FrameCheck, LaneFilter
+from .records import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, KNOWN_TYPES
+from .state import Tables, wrap_signed, SCALED_BITS
+
+LANES = 4
+CHANNELS = 64
+TAG_FRAME_BITS = 6
+GAP_EPOCH_MASK = 0xFFFF
+BUY, SELL = 0, 1
+
+
+@dataclass(frozen=True)
+class Trigger:
+    tag: int
+    basket: int
+    side: int
+    price: int
+
+    def __str__(self):
+        return f"tag {self.tag:#04x} basket {self.basket} {'sell' if self.side else 'buy'} @ {self.price}"
+
+
+@dataclass(frozen=True)
+class Step:
+    """One update of one basket: the fields before it, the change to the summed fields, the ETF overwrite."""
+    frame: object
+    before: tuple
+    delta: tuple
+    etf: tuple | None
+
+
+@dataclass
+class Frame:
+    """One frame as the model saw it on its lane."""
+    lane: int
+    index: int                      # position among all frames of the lane
+    number: int | None              # internal frame number, numbered frames only
+    outcome: object
+    legs: set = field(default_factory=set)
+    baskets: set = field(default_factory=set)
+    source: object = None           # the stimulus item, for its start cycle
+
+    @property
+    def start_cycle(self):
+        return getattr(self.source, "start_cycle", None)
+
+    @property
+    def tag(self):
+        if self.number is None:
+            return None
+        return (self.lane << TAG_FRAME_BITS) | (self.number & ((1 << TAG_FRAME_BITS) - 1))
+
+    @property
+    def verdict(self):
+        return self.outcome.verdict
+
+
+@dataclass
+class Channel:
+    synced: bool = False
+    next_seq: int = 0
+    gap_epoch: int = 0
+
+
+class Counters:
+    """Expected event counts, each an exact value or a closed interval."""
+
+    def __init__(self):
+        self.low = defaultdict(int)
+        self.high = defaultdict(int)
+
+    def add(self, key, exact=1):
+        self.low[key] += exact
+        self.high[key] += exact
+
+    def maybe(self, key, amount=1):
+        self.high[key] += amount
+
+    def keys(self):
+        return sorted(set(self.low) | set(self.high), key=str)
+
+    def bounds(self, key):
+        return self.low.get(key, 0), self.high.get(key, 0)
+
+
+class InavModel:
+    """Frames in at the lanes; triggers, verdicts, counters and basket state out.
+
+    Records are applied in the order the frames are given. A record whose sequence number runs
+    ahead of its channel is held at its lane head, as in the block, until its twin lane fills the
+    gap or settle() declares the gap. Killed frames change no committed state; their records are
+    kept for the output rules.
+    """
+
+    def __init__(self, tables: Tables, filters=None):
+        self.tables = tables
+        self.check = [FrameCheck(filters[lane] if filters else LaneFilter()) for lane in range(LANES)]
+        self.channels = defaultdict(Channel)
+        self.lane_queue = [deque() for _ in range(LANES)]
+        self.frames = [[] for _ in range(LANES)]
+        self.frame_count = [0] * LANES
+        self.counters = Counters()
+        self.triggers = []                      # expected committed triggers in model order
+        self.optional = []                      # triggers that may or may not appear
+        self.history = defaultdict(list)        # basket -> [Step] in model order
+        self.gap_inhibit = False
+        self.trigger_enable = True
+        self.exact = True                       # every evaluation is predicted exactly
+        self.log = []
+
+    # Frames at the lanes
+    def frame(self, lane: int, data: bytes, mac_error: bool = False) -> Frame:
+        outcome = self.check[lane].classify(data, mac_error)
+        for name, count in outcome.events.items():
+            self.counters.add(("parse", lane, name), count)
+        number = None
+        if outcome.numbered:
+            number = self.frame_count[lane]
+            self.frame_count[lane] = (self.frame_count[lane] + 1) & 0xFF
+        frame = Frame(lane, len(self.frames[lane]), number, outcome)
+        self.frames[lane].append(frame)
+        for record in outcome.records[:outcome.pushed]:
+            self.lane_queue[lane].append((record, frame))
+        self._run_tracker()
+        return frame
+
+    def settle(self):
+        """Declare every gap still held, as the block does once the hold time runs out."""
+        while True:
+            self._run_tracker()
+            held = [lane for lane in range(LANES) if self.lane_queue[lane]]
+            if not held:
+                return
+            lane = held[0]
+            record, frame = self.lane_queue[lane][0]
+            venue = lane // 2
+            channel = self.channels[(venue, record.channel)]
+            channel.gap_epoch = (channel.gap_epoch + 1) & GAP_EPOCH_MASK
+            channel.next_seq = record.seq
+            self.counters.add(("track", venue, "GAP"))
+            self.gap_inhibit = True
+            self._note(f"gap declared on venue {venue} channel {record.channel} at seq {record.seq}")
+            self._update_epochs(venue, record.channel, channel.gap_epoch)
+
+    def sweep_done(self):
+        self.gap_inhibit = False
+
+    # Tracker
+    def _run_tracker(self):
+        progress = True
+        while progress:
+            progress = False
+            for lane in range(LANES):
+                while self.lane_queue[lane]:
+                    record, frame = self.lane_queue[lane][0]
+                    if not self._track(record, frame, lane):
+                        break
+                    self.lane_queue[lane].popleft()
+                    progress = True
+
+    def _track(self, record, frame, lane) -> bool:
+        venue = lane // 2
+        if frame.verdict == "kill":
+            for name in ("KILLED", "APPLIED", "DUPLICATE", "BAD_CHANNEL", "BAD_TYPE", "HEARTBEAT"):
+                self.counters.maybe(("track", venue, name))
+            self._spec_record(record, frame)
+            return True
+        if record.channel >= CHANNELS:
+            self.counters.add(("track", venue, "BAD_CHANNEL"))
+            return True
+        channel = self.channels[(venue, record.channel)]
+        if not channel.synced:
+            channel.synced = True
+            channel.next_seq = record.seq
+        if record.seq < channel.next_seq:
+            self.counters.add(("track", venue, "DUPLICATE"))
+            return True
+        if record.seq > channel.next_seq:
+            return False
+        channel.next_seq = record.seq + 1
+        if record.rtype not in KNOWN_TYPES:
+            self.counters.add(("track", venue, "BAD_TYPE"))
+        elif record.rtype == HEARTBEAT:
+            self.counters.add(("track", venue, "HEARTBEAT"))
+        else:
+            self._forward(record, frame, venue, channel.gap_epoch)
+        return True
+
+    def _forward(self, record, frame, venue, stamp):
+        self.counters.add(("track", venue, "APPLIED"))
+        self._slice(record, frame, venue, stamp)
+
+    def _update_epochs(self, venue, channel, epoch):
+        for leg in self.tables.legs.values():
+            if leg.config.venue == venue and leg.config.channel == channel:
+                was_fresh = leg.fresh
+                leg.channel_epoch = epoch
+                if was_fresh and not leg.fresh:
+                    self._apply_walk(leg, 0, 0, -1, None, status=True)
+
+    # Leg state and filter
+    def _locate(self, record):
+        entry = self.tables.symbols.get(record.instrument)
+        routed = self.tables.slice_of(record.instrument)
+        if entry is None or entry[0] != routed:
+            return routed, None
+        return routed, entry
+
+    def _spec_record(self, record, frame):
+        slice_index, key = self._locate(record)
+        for name in ("LOOKUP_MISS", "CHANNEL", "KILLED", "SUSPECT", "NO_REFERENCE", "ZERO", "CROSSED", "BAND",
+                     "UNDO"):
+            self.counters.maybe(("slice", slice_index, name))
+        if key is None:
+            return
+        frame.legs.add(key)
+        for entry in self.tables.entries(key):
+            frame.baskets.add(entry.basket)
+
+    def _slice(self, record, frame, venue, stamp):
+        slice_index, key = self._locate(record)
+        if key is None:
+            self.counters.add(("slice", slice_index, "LOOKUP_MISS"))
+            return
+        leg = self.tables.legs[key]
+        frame.legs.add(key)
+        if leg.config.venue != venue or leg.config.channel != record.channel:
+            self.counters.add(("slice", slice_index, "CHANNEL"))
+            return
+        was_fresh = leg.fresh
+        old_bid, old_ask = leg.bid, leg.ask
+        rtype = record.rtype
+
+        # Drops leave the leg unchanged, rejections set rejected
+        if rtype in (QUOTE, TRADE) and stamp != leg.gap_stamp:
+            self.counters.add(("slice", slice_index, "SUSPECT"))
+            return
+        reason = None
+        if rtype in (QUOTE, TRADE, SNAPSHOT) and not leg.reference_valid:
+            reason = "NO_REFERENCE"
+        elif rtype in (QUOTE, SNAPSHOT):
+            reason = self._quote_fault(leg, record.px0, record.px1)
+        elif rtype == TRADE:
+            reason = self._price_fault(leg, record.px0)
+        if reason:
+            self.counters.add(("slice", slice_index, reason))
+            leg.rejected = True
+        elif rtype in (QUOTE, SNAPSHOT):
+            leg.bid, leg.ask = record.px0, record.px1
+            leg.has_price = True
+            leg.rejected = False
+            leg.stale = False
+            if rtype == SNAPSHOT:
+                leg.gap_stamp = stamp
+                leg.halted = record.halted_flag
+        elif rtype == TRADE:
+            leg.last = record.px0
+            leg.reference = record.px0
+            leg.stale = False
+        elif rtype == HALT:
+            leg.halted = True
+        elif rtype == RESUME:
+            leg.halted = False
+
+        fresh_change = int(leg.fresh) - int(was_fresh)
+        d_bid, d_ask = leg.bid - old_bid, leg.ask - old_ask
+        if d_bid or d_ask or fresh_change:
+            self._apply_walk(leg, d_bid, d_ask, fresh_change, frame, key=key)
+
+    @staticmethod
+    def _price_fault(leg, price):
+        if price == 0:
+            return "ZERO"
+        if abs(price - leg.reference) > leg.config.band:
+            return "BAND"
+        return None
+
+    def _quote_fault(self, leg, bid, ask):
+        if bid == 0 or ask == 0:
+            return "ZERO"
+        if bid > ask:
+            return "CROSSED"
+        return self._price_fault(leg, bid) or self._price_fault(leg, ask)
+
+    # Fan-out, banks and resolver
+    def _apply_walk(self, leg, d_bid, d_ask, fresh_change, frame, key=None, status=False):
+        key = key or next(k for k, v in self.tables.legs.items() if v is leg)
+        inhibited = fresh_change < 0 or self.gap_inhibit
+        for entry in self.tables.entries(key):
+            basket = self.tables.baskets[entry.basket]
+            if frame is not None:
+                frame.baskets.add(entry.basket)
+            before = basket.accumulated()
+            if entry.etf:
+                basket.etf_raw_bid, basket.etf_raw_ask = leg.bid, leg.ask
+                basket.etf_scaled_bid = wrap_signed(entry.weight * leg.bid, SCALED_BITS)
+                basket.etf_scaled_ask = wrap_signed(entry.weight * leg.ask, SCALED_BITS)
+            else:
+                if entry.weight >= 0:
+                    basket.nav_bid += entry.weight * d_bid
+                    basket.nav_ask += entry.weight * d_ask
+                else:
+                    basket.nav_bid += entry.weight * d_ask
+                    basket.nav_ask += entry.weight * d_bid
+                basket.coverage += fresh_change * abs(entry.weight)
+            if entry.critical or entry.etf:
+                basket.bad_critical -= fresh_change
+            after = basket.accumulated()
+            etf = after[4:] if entry.etf else None
+            delta = tuple(a - b for a, b in zip(after[:4], before[:4]))
+            self.history[entry.basket].append(Step(frame, before, delta, etf))
+            self._evaluate(entry.basket, basket, frame, inhibited, can_fire=not status)
+
+    def _evaluate(self, number, basket, frame, inhibited, can_fire):
+        conditions = basket.conditions()
+        raw = (basket.etf_raw_ask, basket.etf_raw_bid)
+        if inhibited:
+            for side in (BUY, SELL):
+                if can_fire and conditions[side] and basket.armed[side] and basket.gates_open() \
+                        and self.trigger_enable:
+                    self.counters.add(("out", 0, "BLOCKED"))
+            return
+        for side in (BUY, SELL):
+            if not conditions[side]:
+                basket.armed[side] = True
+            elif can_fire and basket.armed[side] and basket.gates_open() and self.trigger_enable:
+                basket.armed[side] = False
+                self.triggers.append((frame, Trigger(frame.tag, number, side, raw[side])))
+
+    def _note(self, text):
+        self.log.append(text)
+
+    # Results
+    def numbered_frames(self):
+        return [f for lane in range(LANES) for f in self.frames[lane] if f.number is not None]
+
+    def expected_triggers(self):
+        return [trigger for _, trigger in self.triggers]

@@ -1,0 +1,169 @@
+# Reference model self-checks
+
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
+
+from model import BasketConfig, InavModel  # noqa: E402
+from scenario import Universe  # noqa: E402
+from steps import P, pair  # noqa: E402
+from wire import FrameFaults  # noqa: E402
+
+INCREMENTAL = ("nav_bid", "nav_ask", "coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask",
+               "etf_raw_bid", "etf_raw_ask")
+
+
+def start(universe):
+    return InavModel(universe.build_tables(), universe.filters)
+
+
+def test_twin_copies_apply_once():
+    u = Universe(seed=1)
+    pair(u, 0)
+    model = start(u)
+    records = [u.quote("L", P, P + 100)]
+    model.frame(0, u.frame(0, records).data)
+    model.frame(1, u.frame(1, records).data)
+    assert model.counters.bounds(("track", 0, "APPLIED")) == (1, 1)
+    assert model.counters.bounds(("track", 0, "DUPLICATE")) == (1, 1)
+
+
+def test_killed_copy_leaves_twin_to_apply():
+    u = Universe(seed=2)
+    pair(u, 0)
+    model = start(u)
+    model.frame(0, u.frame(0, [u.quote("E", P - 200, P + 50)]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    records = [u.quote("L", P + 200, P + 300)]
+    bad = u.frame(0, records, FrameFaults(fcs=True))
+    killed = model.frame(0, bad.data, bad.mac_error)
+    good = model.frame(1, u.frame(1, records).data)
+    assert killed.verdict == "kill" and good.verdict == "commit"
+    assert [t.tag for t in model.expected_triggers()] == [good.tag]
+    leg = model.tables.legs[model.tables.symbols[u.instruments["L"].ident]]
+    assert leg.bid == P + 200
+
+
+def test_gap_makes_channel_suspect():
+    u = Universe(seed=3)
+    pair(u, 0, coverage=10)
+    model = start(u)
+    model.frame(0, u.frame(0, [u.quote("E", P, P + 100)]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    u.quote("L", P + 1, P + 101)
+    model.frame(0, u.frame(0, [u.quote("L", P + 2, P + 102)]).data)
+    model.settle()
+    assert model.counters.bounds(("track", 0, "GAP")) == (1, 1)
+    leg = model.tables.legs[model.tables.symbols[u.instruments["L"].ident]]
+    assert leg.suspect and not leg.fresh and leg.bid == P
+    assert model.tables.baskets[0].bad_critical == 1
+
+
+def test_fire_disarm_rearm():
+    u = Universe(seed=4)
+    pair(u, 5, sell=1 << 40)
+    model = start(u)
+    for records in ([u.quote("E", P - 200, P + 50)], [u.quote("L", P, P + 100)], [u.quote("L", P + 100, P + 200)],
+                    [u.quote("L", P + 150, P + 250)], [u.quote("L", P - 500, P - 400)],
+                    [u.quote("L", P + 150, P + 250)]):
+        model.frame(0, u.frame(0, records).data)
+    assert len(model.expected_triggers()) == 2
+
+
+def test_incremental_state_matches_dot_product():
+    rng = random.Random(7)
+    u = Universe(seed=7)
+    names = [f"N{i}" for i in range(12)]
+    for name in names:
+        u.instrument(name, 0, rng.randrange(4), band=300_000)
+    u.instrument("E", 0, 5, band=300_000)
+    for number in rng.sample(range(1024), 10):
+        members = [(n, rng.choice([-1, 1]) * rng.randint(1, 1 << 31 - 1), rng.random() < 0.5)
+                   for n in rng.sample(names, 5)]
+        u.basket(number, members, "E", rng.randint(1, 100), rng.randint(-10 ** 15, 10 ** 15),
+                 BasketConfig(True, 0, 0, 0))
+    model = start(u)
+    for _ in range(400):
+        name = rng.choice(names + ["E"])
+        kind = rng.random()
+        mid = P + rng.randint(-250_000, 250_000)
+        if kind < 0.7:
+            record = u.quote(name, mid, mid + rng.randint(-50, 300))
+        elif kind < 0.8:
+            record = u.trade(name, mid)
+        elif kind < 0.9:
+            record = u.halt(name)
+        else:
+            record = u.resume(name)
+        lane = rng.randrange(2)
+        faults = FrameFaults(fcs=True) if rng.random() < 0.1 else None
+        wire = u.frame(lane, [record], faults)
+        model.frame(lane, wire.data, wire.mac_error)
+        if faults:
+            u.rewind([record])
+    for number in u.baskets:
+        basket = model.tables.baskets[number]
+        fields = basket.fields()
+        expected = model.tables.expected_basket(number)
+        assert {k: fields[k] for k in INCREMENTAL} == expected, number
+
+
+def test_checker_accepts_killed_copy_and_twin():
+    from model.checks import OutputChecker, TRIGGER, COMMIT, KILL
+    u = Universe(seed=5)
+    pair(u, 3)
+    model = start(u)
+    for records in ([u.quote("E", P - 200, P + 50)], [u.quote("L", P, P + 100)]):
+        for lane in (0, 1):
+            model.frame(lane, u.frame(lane, records).data)
+    records = [u.quote("L", P + 200, P + 300)]
+    bad = u.frame(0, records, FrameFaults(fcs=True))
+    killed = model.frame(0, bad.data, bad.mac_error)
+    good = model.frame(1, u.frame(1, records).data)
+    checker = OutputChecker(model)
+    checker.message(TRIGGER, killed.tag, 3, 0, P + 50)
+    checker.message(KILL, killed.tag, 0, 0, 0)
+    checker.message(TRIGGER, good.tag, 3, 0, P + 50)
+    checker.message(COMMIT, good.tag, 0, 0, 0)
+    assert checker.finish() == []
+
+
+def test_checker_rejects_commit_for_killed_frame():
+    from model.checks import OutputChecker, TRIGGER, COMMIT
+    u = Universe(seed=6)
+    pair(u, 3)
+    model = start(u)
+    model.frame(0, u.frame(0, [u.quote("E", P - 200, P + 50)]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    bad = u.frame(0, [u.quote("L", P + 200, P + 300)], FrameFaults(fcs=True))
+    killed = model.frame(0, bad.data, bad.mac_error)
+    checker = OutputChecker(model)
+    checker.message(TRIGGER, killed.tag, 3, 0, P + 50)
+    checker.message(COMMIT, killed.tag, 0, 0, 0)
+    assert checker.finish()
+
+
+def test_checker_allows_free_order_between_legs():
+    from model.checks import OutputChecker, TRIGGER, COMMIT
+    u = Universe(seed=8)
+    u.instrument("A", 0, 0)
+    u.instrument("B", 1, 0)
+    u.instrument("E", 0, 1)
+    u.basket(7, [("A", 1, False), ("B", 1, False)], "E", 2, config=BasketConfig(True, 150, 1 << 40, 0))
+    model = start(u)
+    for lane, records in ((0, [u.quote("E", P, P)]), (0, [u.quote("A", P, P)]), (2, [u.quote("B", P, P)])):
+        model.frame(lane, u.frame(lane, records).data)
+    model.frame(0, u.frame(0, [u.quote("A", P - 100, P - 100)]).data)
+    rise = model.frame(2, u.frame(2, [u.quote("B", P + 200, P + 200)]).data)
+    assert not model.expected_triggers()
+    checker = OutputChecker(model, exact=False)
+    checker.message(TRIGGER, rise.tag, 7, 0, P)
+    checker.message(COMMIT, rise.tag, 0, 0, 0)
+    assert checker.finish() == []
+    wrong = OutputChecker(model, exact=False)
+    wrong.message(TRIGGER, rise.tag, 7, 0, P + 1)
+    wrong.message(COMMIT, rise.tag, 0, 0, 0)
+    assert wrong.finish()

@@ -1,0 +1,228 @@
+# Instruments, baskets and record streams for the top-level tests
+
+import random
+from dataclasses import dataclass, field
+
+from model import BasketConfig, Basket, Entry, Leg, LegConfig, Record, Tables, slice_hash
+from model import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, FLAG_HALTED
+from model.parser import LaneFilter
+from wire import build
+
+LANES = 4
+SLICES = 4
+LEGS_PER_SLICE = 2560
+LIST_ROWS = 5120
+UDP_BASE = 5000
+DEFAULT_BAND = 0x7FFFFFFF
+
+
+@dataclass
+class Instrument:
+    name: str
+    ident: int
+    slice: int
+    leg: int
+    venue: int
+    channel: int
+    reference: int
+    band: int
+
+
+@dataclass
+class BasketPlan:
+    number: int
+    members: list                   # (instrument name, weight, critical)
+    etf: str
+    cu: int
+    cash: int = 0
+    config: BasketConfig = field(default_factory=BasketConfig)
+    cash1: int | None = None
+    members1: list | None = None    # weight set 1, for the swap
+    cu1: int | None = None
+
+
+class Universe:
+    """Instruments and baskets of one test, loaded into the block and mirrored in the model's tables."""
+
+    def __init__(self, seed=1, hash_seed=0, gap_hold=4000):
+        self.rng = random.Random(seed)
+        self.hash_seed = hash_seed
+        self.gap_hold = gap_hold
+        self.instruments = {}
+        self.baskets = {}
+        self.next_leg = [0] * SLICES
+        self.sequence = {}
+        self.filters = [LaneFilter(udp_port=UDP_BASE + lane) for lane in range(LANES)]
+        self.ip_id = [0] * LANES
+        self.tables = None
+        self.indirect = [i % SLICES for i in range(256)]
+
+    def shuffle_slices(self):
+        """A non-default indirection table, so routing depends on the table and the seed."""
+        self.indirect = [self.rng.randrange(SLICES) for _ in range(256)]
+
+    # Instruments and baskets
+    def instrument(self, name, venue=0, channel=0, reference=1_000_000, band=DEFAULT_BAND, slice_index=None):
+        while True:
+            ident = self.rng.getrandbits(64)
+            routed = self.indirect[slice_hash(ident, self.hash_seed)]
+            if slice_index is None or routed == slice_index:
+                break
+        leg = self.next_leg[routed]
+        self.next_leg[routed] += 1
+        instrument = Instrument(name, ident, routed, leg, venue, channel, reference, band)
+        self.instruments[name] = instrument
+        return instrument
+
+    def basket(self, number, members, etf, cu=1, cash=0, config=None, **kwargs):
+        plan = BasketPlan(number, list(members), etf, cu, cash, config or BasketConfig(False), **kwargs)
+        self.baskets[number] = plan
+        return plan
+
+    def entries(self, weight_set=0):
+        """Membership entries per instrument, ascending basket order."""
+        lists = {name: [] for name in self.instruments}
+        for number in sorted(self.baskets):
+            plan = self.baskets[number]
+            members = plan.members if weight_set == 0 else (plan.members1 or [])
+            if weight_set == 1 and plan.members1 is None:
+                continue
+            for name, weight, critical in members:
+                lists[name].append(Entry(number, weight, critical, False))
+            if plan.etf is not None:
+                cu = plan.cu if weight_set == 0 or plan.cu1 is None else plan.cu1
+                lists[plan.etf].append(Entry(number, cu, True, True))
+        for name in lists:
+            lists[name].sort(key=lambda entry: entry.basket)
+        return lists
+
+    def build_tables(self):
+        tables = Tables(self.hash_seed)
+        tables.indirect = list(self.indirect)
+        lists = [self.entries(0), self.entries(1)]
+        for name, item in self.instruments.items():
+            config = LegConfig(item.venue, item.channel, item.band, 0, (tuple(lists[0][name]), tuple(lists[1][name])))
+            leg = Leg(config, reference=item.reference, reference_valid=item.reference is not None)
+            tables.legs[(item.slice, item.leg)] = leg
+            tables.symbols[item.ident] = (item.slice, item.leg)
+        for number in range(1024):
+            tables.baskets[number] = Basket(BasketConfig(enable=False))
+        for number, plan in self.baskets.items():
+            basket = tables.baskets[number]
+            basket.config = plan.config
+            basket.cash = plan.cash
+            basket.nav_bid = basket.nav_ask = plan.cash
+        for number in self.baskets:
+            tables.baskets[number].bad_critical = tables.critical_count(number)
+        self.tables = tables
+        self.lists = lists
+        return tables
+
+    # Loading through the host port
+    async def load(self, host, log=print, scrub=False):
+        tables = self.tables or self.build_tables()
+        for lane in range(LANES):
+            await host.write(f"LANE_FILTER{lane}", self.filters[lane].udp_port)
+        await host.write("GAP_HOLD", self.gap_hold)
+        await host.write("HASH_SEED_LO", self.hash_seed & 0xFFFFFFFF)
+        await host.write("HASH_SEED_HI", self.hash_seed >> 32)
+        changed = [i for i in range(256) if self.indirect[i] != i % SLICES]
+        for index in changed:
+            await host.set_indirect(index, self.indirect[index])
+        if changed:
+            log(f"indirection table: {len(changed)} entries moved")
+
+        # Lists first, so that every leg pointer is valid once written
+        next_row = [[0] * SLICES, [0] * SLICES]
+        pointers = {}
+        for weight_set in (0, 1):
+            for name, entries in self.lists[weight_set].items():
+                item = self.instruments[name]
+                first = next_row[weight_set][item.slice]
+                for index in range(0, len(entries), 2):
+                    second = entries[index + 1] if index + 1 < len(entries) else None
+                    await host.write_list_row(item.slice, weight_set, first + index // 2, entries[index], second)
+                next_row[weight_set][item.slice] += (len(entries) + 1) // 2
+                pointers.setdefault(name, [(0, 0), (0, 0)])[weight_set] = (first, len(entries))
+        log(f"lists loaded: {sum(sum(rows) for rows in next_row)} rows")
+
+        for name, item in self.instruments.items():
+            response = await host.insert_symbol(item.slice, item.ident, item.leg)
+            placed = (response >> 76) & 1, (response >> 64) & 0xFFF, response & ((1 << 64) - 1)
+            assert placed == (1, item.leg, item.ident), f"symbol insert of {name} answered {response:#x}"
+            leg = tables.legs[(item.slice, item.leg)]
+            await host.write_leg_config(item.slice, item.leg, leg.config, pointers[name])
+            if item.reference is not None:
+                await host.write_reference(item.slice, item.leg, item.reference)
+        log(f"legs loaded: {len(self.instruments)}")
+
+        loaded = 0
+        for number, plan in sorted(self.baskets.items()):
+            critical = tables.critical_count(number)
+            if plan.config == BasketConfig(enable=False) and plan.cash == 0 and critical == 0:
+                continue
+            await host.write_basket_config(number, plan.config)
+            await host.init_basket(number, plan.cash, critical)
+            loaded += 1
+        log(f"baskets loaded: {loaded} of {len(self.baskets)}")
+        if scrub:
+            await self.load_scrubber(host)
+
+    async def load_scrubber(self, host):
+        for weight_set in (0, 1):
+            index = 0
+            for number, plan in sorted(self.baskets.items()):
+                members = plan.members if weight_set == 0 else plan.members1
+                if members is None:
+                    continue
+                cash = plan.cash if weight_set == 0 else plan.cash1
+                entries = [(name, Entry(number, w, c, False)) for name, w, c in members]
+                if plan.etf is not None:
+                    cu = plan.cu if weight_set == 0 or plan.cu1 is None else plan.cu1
+                    entries.append((plan.etf, Entry(number, cu, True, True)))
+                await host.write_scrub_basket(weight_set, number, cash, index, len(entries))
+                for name, entry in entries:
+                    item = self.instruments[name]
+                    await host.write_scrub_entry(weight_set, index, item.slice, item.leg, entry)
+                    index += 1
+
+    # Records
+    def next_seq(self, venue, channel, consume=True):
+        key = (venue, channel)
+        value = self.sequence.get(key, 1)
+        if consume:
+            self.sequence[key] = value + 1
+        return value
+
+    def rewind(self, records, venue=0):
+        """Give back the sequence numbers of a killed frame, so the next frame reuses them."""
+        for record in records:
+            key = (venue, record.channel)
+            self.sequence[key] = min(self.sequence.get(key, record.seq), record.seq)
+
+    def record(self, rtype, name, px0=0, px1=0, flags=0, seq=None):
+        item = self.instruments[name]
+        seq = self.next_seq(item.venue, item.channel) if seq is None else seq
+        return Record(rtype, item.channel, seq, item.ident, px0, px1, flags)
+
+    def quote(self, name, bid, ask, **kwargs):
+        return self.record(QUOTE, name, bid, ask, **kwargs)
+
+    def trade(self, name, price, size=100, **kwargs):
+        return self.record(TRADE, name, price, size, **kwargs)
+
+    def halt(self, name, **kwargs):
+        return self.record(HALT, name, **kwargs)
+
+    def resume(self, name, **kwargs):
+        return self.record(RESUME, name, **kwargs)
+
+    def snapshot(self, name, bid, ask, halted=False, **kwargs):
+        return self.record(SNAPSHOT, name, bid, ask, FLAG_HALTED if halted else 0, **kwargs)
+
+    def heartbeat(self, venue, channel):
+        return Record(HEARTBEAT, channel, self.next_seq(venue, channel), 0)
+
+    def frame(self, lane, records, faults=None, vlan=None, udp_checksum=True):
+        self.ip_id[lane] = (self.ip_id[lane] + 1) & 0xFFFF
+        return build(records, self.filters[lane].udp_port, vlan, faults, self.ip_id[lane], udp_checksum)
