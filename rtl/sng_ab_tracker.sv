@@ -18,15 +18,16 @@ module sng_ab_tracker
     sng_ctl_if.unit   ctl,
     sng_drain_if.unit drain,
 
-    // Frame controller
-    output track_to_ctl_t track,
-    input  ctl_to_track_t ctl_state,
+    sng_track_if.tracker frames,
 
     sng_host_if.unit host,
 
     output logic [LANES-1:0][EV_TRACK_COUNT-1:0] lane_events,
     output logic                                 init_done
 );
+
+  track_to_ctl_t track;
+  ctl_to_track_t ctl_state;
 
   localparam int unsigned LPV = LANES_PER_VENUE;
 
@@ -204,6 +205,10 @@ module sng_ab_tracker
 
   // The sweep that clears a gap must start after the slices have the note
   assign track.gap = |note_valid;
+
+  // Exchange frame and slot state with the frame controller
+  assign frames.frames = track;
+  assign ctl_state = frames.slots;
 
   // Answer host requests one cycle after they are taken
   assign host.req_ready = running;

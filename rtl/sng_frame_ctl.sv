@@ -14,13 +14,18 @@ module sng_frame_ctl
     sng_drain_if.ctl drain[DRAIN_SOURCES],
     sng_pulse_if.dst verdict[LANES],
 
-    // Sequencer
-    input  track_to_ctl_t track,
-    output ctl_to_track_t ctl_state,
+    sng_track_if.ctl frames,
 
     sng_stream_if.src verdict_msg,
     sng_pulse_if.dst  trig_sent
 );
+
+  track_to_ctl_t track;
+  ctl_to_track_t ctl_state;
+
+  // Exchange frame and slot state with the tracker
+  assign track = frames.frames;
+  assign frames.slots = ctl_state;
 
   localparam int unsigned TAG_W_LOCAL = $clog2(TAGS);
   localparam logic [EPOCH_W-1:0] WINDOW_FULL = EPOCH_W'(EPOCHS - 1);

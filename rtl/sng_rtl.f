@@ -10,6 +10,7 @@ rtl/sng_wset_if.sv
 rtl/sng_ram_1rw.sv
 rtl/sng_ram_1r1w.sv
 rtl/sng_frame_ctl_pkg.sv
+rtl/sng_track_if.sv
 rtl/sng_ingress_parser_pkg.sv
 rtl/sng_csum_acc.sv
 rtl/sng_parser_header.sv

@@ -2,7 +2,6 @@
 
 module sng_top
   import sng_pkg::*;
-  import sng_frame_ctl_pkg::*;
 #(
   parameter bit NAV_PUB_EN = 1'b1,
   parameter bit SHADOW_EN = 1'b1
@@ -81,9 +80,7 @@ module sng_top
   localparam logic [DRAIN_SOURCES-1:0] SWEEP_UNITS = {{(DRAIN_SOURCES - DRAIN_LEG - SLICES) {1'b0}},
                                                       {SLICES{1'b1}}, {DRAIN_LEG{1'b0}}};
 
-  cfg_t          cfg;
-  track_to_ctl_t track_state;
-  ctl_to_track_t frame_state;
+  cfg_t cfg;
 
   // Unit interconnect
   sng_stream_if #(.T(lane_rec_t))             lane_rec     [LANES] (.clk(clk), .rst_n(rst_n));
@@ -99,6 +96,7 @@ module sng_top
   sng_stream_if #(.T(trig_msg_t))             verdict_msg (.clk(clk), .rst_n(rst_n));
   sng_pulse_if #(.T(logic [TAG_W-1:0]))       trig_sent (.clk(clk), .rst_n(rst_n));
   sng_ctl_if                                  ctl (.clk(clk), .rst_n(rst_n));
+  sng_track_if                                frame_link (.clk(clk), .rst_n(rst_n));
   sng_drain_if                                drain        [DRAIN_SOURCES] (.clk(clk), .rst_n(rst_n));
   sng_wset_if                                 wset (.clk(clk), .rst_n(rst_n));
   sng_leg_read_if                             leg_read     [SLICES] (.clk(clk), .rst_n(rst_n));
@@ -186,8 +184,7 @@ module sng_top
     .verdict    (verdict),
     .slice_out  (slice_rec),
     .gap_note   (gap_note),
-    .track      (track_state),
-    .ctl_state  (frame_state),
+    .frames     (frame_link),
     .host       (tracker_host),
     .drain      (drain[DRAIN_TRACKER]),
     .lane_events(track_events),
@@ -203,8 +200,7 @@ module sng_top
     .ctl        (ctl),
     .drain      (drain),
     .verdict    (verdict),
-    .track      (track_state),
-    .ctl_state  (frame_state),
+    .frames     (frame_link),
     .verdict_msg(verdict_msg),
     .trig_sent  (trig_sent)
   );

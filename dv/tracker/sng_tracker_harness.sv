@@ -59,8 +59,10 @@ module sng_tracker_harness
 );
 
   cfg_t          cfg;
-  track_to_ctl_t track;
-  ctl_to_track_t ctl_state;
+  sng_track_if frame_link (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   sng_stream_if #(
       .T(lane_rec_t)
@@ -177,8 +179,7 @@ module sng_tracker_harness
       .gap_note   (notes),
       .ctl        (ctl),
       .drain      (drain[0]),
-      .track      (track),
-      .ctl_state  (ctl_state),
+      .frames     (frame_link),
       .host       (host),
       .lane_events(lane_events),
       .init_done  (init_done)
@@ -193,8 +194,7 @@ module sng_tracker_harness
       .ctl        (ctl),
       .drain      (drain),
       .verdict    (verdict),
-      .track      (track),
-      .ctl_state  (ctl_state),
+      .frames     (frame_link),
       .verdict_msg(verdict_msg),
       .trig_sent  (trig_sent)
   );
