@@ -117,7 +117,7 @@ def run_verilator(name, bench, build, seed):
                 parameters=bench.get("parameters", {}), defines={d: 1 for d in bench.get("defines", [])},
                 build_args=build_args, build_dir=str(build / "obj"), always=True, log_file=str(log),
             )
-        except SystemExit as error:
+        except (SystemExit, RuntimeError):
             return 1, log
         finally:
             sys.stdout, sys.stderr = saved
