@@ -38,6 +38,16 @@ The targets below hold at 320 MHz.
    * - Line rate
      - one-record frames back to back on all four lanes, average fan-out eight, with no frame killed for overflow
 
+Tick to trigger counts rising edges of ``clk``, from the edge that accepts the beat holding byte 23 of the record to
+the first edge at which ``m_trig_tvalid`` is sampled high, so a trigger sampled at the next edge counts 1. The target
+holds for a record whose channel is synchronized, with ``m_trig_tready`` high.
+
+No port shows when a walk has finished. The trigger stream carries one message a cycle, so a walk that fires ``N``
+sides needs at least ``N`` cycles on the stream, and when many baskets fire, the last trigger leaves well after the
+walk's last update. Each bank queues up to 128 triggering evaluations, which is every basket it holds, so one walk on
+an idle block is never slowed by its own triggers. To see the end of a hot-leg walk, read view 0 of the row of the
+last basket on the list until its NAV changes. The read adds the wait at the bank's background port (see Basket rows).
+
 Clock and reset
 ---------------
 
@@ -212,59 +222,100 @@ A frame can be dropped or killed. A dropped frame is discarded before any of its
 frame may already have sent records onwards, and every change they made is undone. A frame is killed at most once and
 as early as the lane knows. The rest of a dropped or killed frame is accepted and discarded up to ``tlast``.
 
-Each frame counts ``FRAME`` once at its end and at most one of the reasons below, the first one found as its bytes
-arrive. Where several are found on the same beat, the one listed first counts. Counter names are the parser counters
-in the register map.
+Each frame counts ``FRAME`` once at its end and at most one of the reasons below. Each check is made on the beat that
+holds the byte given in the table, and the first reason found as the beats arrive counts. Where several are found on the
+same beat, the one listed first counts. The order of the rows is therefore not the order in which the checks are made.
+For example, a frame with a wrong IPv4 protocol and a wrong header checksum counts ``DROP_TYPE``, because byte 9 of the
+IPv4 header arrives on an earlier beat than the end of the header. Offsets below are from the start of the frame (0
+first) or from the start of the named header, which moves by 4 bytes when the frame carries a VLAN tag. Counter names
+are the parser counters in the register map.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 50 32
+   :widths: 16 36 22 26
 
    * - Counter
      - Condition
+     - Found on the beat holding
      - Action
    * - ``DROP_RUNT``
      - frame under 64 bytes (no other reason is counted for it)
+     - the last byte
      - dropped
    * - ``DROP_FILTER``
-     - lane disabled, or VLAN tag missing or with another VID
+     - lane disabled
+     - the first byte
+     - dropped
+   * - ``DROP_FILTER``
+     - VLAN tag missing while required, or with another VID
+     - byte 13, or byte 15 for a tagged frame
      - dropped
    * - ``DROP_TYPE``
      - EtherType after the optional tag is not IPv4 (0x0800)
+     - byte 13, or byte 17 for a tagged frame
      - dropped
    * - ``DROP_IP_HEADER``
-     - IPv4 version not 4, IHL under 5, or header checksum wrong
+     - IPv4 version not 4 or IHL under 5
+     - IPv4 byte 0
+     - dropped
+   * - ``DROP_IP_HEADER``
+     - IPv4 header checksum wrong
+     - the last byte of the IPv4 header
      - dropped
    * - ``DROP_TYPE``
      - IPv4 protocol not UDP (17)
+     - IPv4 byte 9
      - dropped
    * - ``DROP_FILTER``
-     - fragment, or UDP destination port not the lane's
+     - fragment offset or more-fragments flag set
+     - IPv4 byte 7
+     - dropped
+   * - ``DROP_FILTER``
+     - UDP destination port not the lane's
+     - UDP byte 3
      - dropped
    * - ``KILL_LENGTH``
      - UDP length not 8 + 32N, or IPv4 total length not 4 x IHL + UDP length
+     - UDP byte 5
      - killed (no record has left yet, so only counted)
    * - ``DROP_EMPTY``
      - UDP length 8, no records
+     - UDP byte 5
      - dropped
    * - ``KILL_MAXLEN``
      - the frame grows past ``MAX_FRAME`` bytes
-     - killed when the byte count passes the limit, and no record is queued from that beat on
+     - byte ``MAX_FRAME``
+     - killed, and no record is queued from that beat on
    * - ``KILL_OVERFLOW``
      - a record finds the lane record queue full (64 records held at the start of the cycle)
+     - byte 23 of the record
      - killed, the record is not queued
    * - ``KILL_TIMEOUT``
      - no beat for ``FRAME_TIMEOUT`` cycles inside a frame
-     - killed when the timer expires
+     - none, found when the timer expires
+     - killed
    * - ``KILL_TRUNC``
      - the frame ends before the IPv4 datagram and 4 FCS bytes
-     - killed at ``tlast``
+     - the last byte
+     - killed
    * - ``KILL_FCS``
      - ``tuser`` high on the last beat
-     - killed at ``tlast``
+     - the last byte
+     - killed
    * - ``KILL_UDP_CSUM``
      - UDP checksum non-zero and wrong
-     - killed at ``tlast``
+     - the last byte
+     - killed
+
+A kill takes effect on the beat where it is found. If the frame has queued no record by the end of that beat, the kill
+is only counted, because such a frame takes no number and sends no verdict. The reason is counted at the frame's end,
+together with ``FRAME``, even when it was found earlier, so a frame killed by the timer is counted only when its
+``tlast`` arrives.
+
+A record is queued on the beat that holds its byte 23 as long as no reason has been found on an earlier beat. On the
+beat that crosses ``MAX_FRAME`` no record is queued, even one whose byte 23 lies before the limit. The checks of the
+last beat come after the record, so a record whose byte 23 is on the last beat of a truncated frame is queued and
+then killed with its frame. Every byte that the last beat carries counts for this, the FCS bytes included.
 
 Bytes between the end of the IPv4 datagram and the FCS are Ethernet padding and are ignored. A frame that passes
 every check commits at ``tlast``. ``RECORD`` counts every record placed in the lane record queue.
@@ -358,10 +409,13 @@ message has been queued for the trigger stream. A tag is therefore never in flig
 Channels and sequencing
 -----------------------
 
-Each venue has 64 channels. A record whose channel field is 64 or more is dropped (``BAD_CHANNEL``). A record of an
-unknown type consumes its sequence number like a heartbeat, is counted (``BAD_TYPE``) and goes no further. Heartbeats
-consume their sequence number and are counted (``HEARTBEAT``). Every other record that the rules below accept is
-forwarded to a slice (``APPLIED``).
+Each venue has 64 channels. A record whose channel field is 64 or more is dropped (``BAD_CHANNEL``). The channel is
+checked in the sequencer, after the record has entered the lane record queue, so the record counts ``RECORD``, gives
+its frame a number if it is the frame's first queued record, and the frame sends its verdict like any other. The
+sequencer drops the record as soon as it reaches the lane head, without waiting for the verdict, unless a kill of its
+frame has already arrived (``KILLED``). A record of an unknown type consumes its sequence number like a heartbeat, is
+counted (``BAD_TYPE``) and goes no further. Heartbeats consume their sequence number and are counted (``HEARTBEAT``).
+Every other record that the rules below accept is forwarded to a slice (``APPLIED``).
 
 Each channel has a committed next sequence number ``C``, a speculative next number ``S``, an owner (the one
 unverdicted frame that advanced ``S``, if any), a synchronized flag and a 16-bit gap epoch. The record at the head of
@@ -471,8 +525,10 @@ A leg is fresh when it has a price, its reference is valid, and it is not halted
 counted-fresh flag records the fresh state that the baskets were last told about. A leg without a price contributes 0
 to its baskets.
 
-A record goes through the checks of its type in the order listed. The first failing check decides. A drop leaves the
-leg unchanged. A rejection leaves the prices unchanged and sets rejected.
+A record goes through the checks of its type in the order listed. The first failing check decides. The venue and
+channel, killed-slot and stamp checks drop the record, and a drop leaves the leg unchanged. Every later check,
+``NO_REFERENCE`` included, rejects it. A rejection sets rejected and leaves the prices, the stored stamp, halted and the
+update time as they were, so a rejected snapshot stores neither its stamp nor its ``HALTED`` flag.
 
 .. list-table::
    :header-rows: 1
@@ -542,6 +598,11 @@ active weight set. A walk carries the bid and ask changes (new minus old, 33-bit
 change: gain, loss or none, relative to counted-fresh, which the walk then updates. A trade, halt or resume walks only
 if it changes the fresh state.
 
+A walk made by a record is evaluated in every basket like a price change, whatever the record's type and even when it
+moves no price, so it can fire. A resume or trade that makes a leg fresh again can therefore fire a basket that was
+waiting only for that leg, and the trigger carries the record's tag. A loss of freshness raises the trigger inhibit
+(see Trigger inhibit), so a halt never fires.
+
 Membership lists are leg-major and in ascending basket order, two 44-bit entries to a row. An entry holds a basket, a
 signed weight, a critical flag and an ETF flag. A list pointer gives the first row and the entry count. The walk reads
 entries first row first, entry 0 before entry 1, and ignores entry 1 of the last row when the count is odd. A leg may
@@ -589,6 +650,14 @@ its active weight set,
 with the committed leg prices, modulo 2\ :sup:`80`. The NAV values are read as signed 80-bit numbers and are exact
 whenever the true value fits that range. A frame killed for any reason leaves every leg and every one of these fields
 bit-identical to its state before the frame.
+
+The ports cannot bring a basket near the ends of that range. A basket holds at most 10,240 legs (2,560 in each slice), a
+weight times a price is at most 2\ :sup:`62` in magnitude, and cash is 64-bit. The true NAV bid and ask therefore stay
+below 2\ :sup:`63` + 10,240 x 2\ :sup:`62` in magnitude, which is less than 2\ :sup:`76`, and are always exact. Values
+on the way, with some walks of a basket applied and others not, keep to the same bound. This assumes the use that the
+tables call for: each leg at most once in a basket's list, baskets initialized only while their legs hold no price, and
+leg state written in full only before that. A full leg state write to a leg whose baskets are live moves its price
+without a walk, so the NAV is off by the difference from then on until the scrubber corrects the basket.
 
 Resolver
 --------
@@ -918,7 +987,8 @@ after the bit.
      - a failed symbol insert in any slice
    * - 4
      - ``FRAME_KILL``
-     - a frame killed on any lane, for any reason
+     - a frame on any lane that counts one of the ``KILL_`` parser counters, at the frame's end, whether or not it
+       queued a record
    * - 5
      - ``TABLE_DONE``
      - the end of a table command
@@ -1132,9 +1202,11 @@ baskets.
 Leg state word
 ^^^^^^^^^^^^^^
 
-A read returns the committed state. A write with bit 191 clear sets only the reference price and reference-valid. A
-write with bit 191 set writes every field in bits 165:0 as given, and is meant for bringing a leg up before its
-baskets are initialized. A write to a leg that is in the speculation buffer waits until the leg's entry has left it.
+A read returns the committed state. A write with bit 191 clear sets the reference price from bits 127:96 and
+reference-valid from bit 161, and ignores every other bit, so writing bit 161 as 0 clears reference-valid. A write with
+bit 191 set writes every field in bits 165:0 as given, and is meant for bringing a leg up before its baskets are
+initialized. A write to a leg that is in the speculation buffer is refused with ``ERROR`` and changes nothing. Read
+the word again (bit 166 shows the leg in the buffer) and retry once the frame's verdict has cleared the leg.
 
 .. list-table::
    :header-rows: 1
@@ -1219,8 +1291,9 @@ Basket rows
 
 A write initializes the basket in address bits 9:0 in its bank: NAV bid and ask are set to the cash, coverage and the
 ETF fields to 0, bad-critical to the given count and rebuilding to the given flag. The slot mask and slot counts are
-cleared and touched is set. Do it while the basket's legs hold no price, and give bad-critical as the number of
-critical entries of the basket, the ETF entry included.
+cleared and touched is set. The write does not evaluate the basket, so each side stays armed or disarmed as it was. Do
+it while the basket's legs hold no price, and give bad-critical as the number of critical entries of the basket, the ETF
+entry included.
 
 The request goes to bank ``basket mod 8`` through the bank's background port, which serves it in an idle cycle or
 after at most 64 cycles of waiting. The register block, the scrubber and the NAV publisher take turns at that port, so
@@ -1365,7 +1438,7 @@ Requests that meet
    * - host write and a record on one leg, list row or basket configuration
      - the record sees the old or the new entry
    * - leg state write and a speculative change of that leg
-     - the write waits until the change is committed or undone
+     - the write ends with ``ERROR`` and changes nothing
    * - channel write and an unverdicted owner
      - the write ends with ``ERROR``
    * - channel write and a record of that channel at a lane head in one cycle

@@ -137,8 +137,13 @@ class FrameCheck:
         def pushed_before(end):
             return sum(1 for i in range(count) if payload + i * RECORD_BYTES + LAST_PRICE_BYTE < end)
 
+        # No record is queued from the beat on which the frame passes its limit
+        def pushed_before_beat(end):
+            return sum(1 for i in range(count)
+                       if (payload + i * RECORD_BYTES + LAST_PRICE_BYTE) // BEAT_BYTES < end // BEAT_BYTES)
+
         if early:
-            return self._kill("KILL_MAXLEN", records, pushed_before(self.filter.max_frame_bytes))
+            return self._kill("KILL_MAXLEN", records, pushed_before_beat(self.filter.max_frame_bytes))
 
         # Checks at the last beat, in the listed order
         datagram_end = l2 + total_length
