@@ -1,22 +1,38 @@
 Known issues
 ============
 
-Each entry is a test that fails, a target that is missed, or a feature that is not built yet, with its reason.
+Each entry is a test that fails, a target that is missed, a check that is not run, or a weakness, with its reason.
 The bench runner reads the test names written as ``bench::test`` below and reports those tests as known failures
 instead of failing the run.
-
-Features not built
-------------------
-
-- The scrubber and the end-of-day weight swap (``sng_scrubber``) are not built. The weight-set bits are held at set 0
-  and no correction reaches the banks.
 
 Failing tests
 -------------
 
 None listed.
 
-Missed targets
---------------
+Missed targets and checks not run
+---------------------------------
 
-None listed.
+- Line and branch coverage (``make coverage``, target 90%) has not been measured over every bench together, and
+  it is not part of CI. The cover points of the test plan are not written yet.
+- The accumulator bank did not route in layout (router violations on M4 between the register-file macros). The
+  best figure and the attempts are in ``doc/physical.rst``.
+- The resolver is past 40,000 cells and has not been laid out, at full or reduced size.
+- ``make test-verilator`` runs the same benches under Verilator but is not part of CI, because it compiles every
+  bench again.
+
+Open design points
+------------------
+
+- A large basket under steady traffic may never finish a scrub or a weight swap, because any update to the basket
+  during its recompute forces a retry (design review S6). During a swap the basket stays marked rebuilding and
+  cannot trigger.
+- The symbol lookup keeps two copies of each cuckoo way so that host updates never delay a lookup. This doubles the
+  lookup memory.
+- Inputs of the crossbar held back by one blocked bank can fill the shared pool up to their caps, after which the
+  other inputs run on their reserved entries alone (0.505 of the full rate in the crossbar bench's half-on-one-bank
+  pattern).
+- The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
+- Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
+- The formal proofs of the crossbar are at small sizes (4 by 4 for the matching and the wait bound, 2 by 2 for the
+  pool); the 8 by 8 wait bound of the checker is argued by hand and checked in simulation only.
