@@ -3,8 +3,8 @@
 interface sng_bg_if
   import sng_pkg::*;
 (
-  input logic clk,
-  input logic rst_n
+    input logic clk,
+    input logic rst_n
 );
 
   logic    req_valid;
@@ -13,20 +13,8 @@ interface sng_bg_if
   logic    rsp_valid;
   bg_rsp_t rsp;
 
-  modport host (
-    output req_valid,
-    output req,
-    input  req_ready,
-    input  rsp_valid,
-    input  rsp
-  );
+  modport host(output req_valid, output req, input req_ready, input rsp_valid, input rsp);
 
-  modport bank (
-    input  req_valid,
-    input  req,
-    output req_ready,
-    output rsp_valid,
-    output rsp
-  );
+  modport bank(input req_valid, input req, output req_ready, output rsp_valid, output rsp);
 
 endinterface

@@ -3,17 +3,17 @@
 module sng_bg_split
   import sng_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  sng_bg_if.bank            host,
-  input  logic [BANK_W-1:0] bank_sel,
-  sng_bg_if.host            bank [BANKS]
+    input logic                       clk,
+    input logic                       rst_n,
+          sng_bg_if.bank              host,
+    input logic          [BANK_W-1:0] bank_sel,
+          sng_bg_if.host              bank    [BANKS]
 );
 
-  logic                 pending_q;
-  logic [BANKS-1:0]     rsp_valid;
-  bg_rsp_t [BANKS-1:0]  rsp_data;
-  logic [BANKS-1:0]     req_ready;
+  logic                pending_q;
+  logic    [BANKS-1:0] rsp_valid;
+  bg_rsp_t [BANKS-1:0] rsp_data;
+  logic    [BANKS-1:0] req_ready;
 
   // Steer the request to the selected bank, one access at a time
   for (genvar index = 0; index < BANKS; index++) begin : g_bank

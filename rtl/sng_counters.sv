@@ -3,21 +3,21 @@
 module sng_counters
   import sng_regs_pkg::*;
 #(
-  parameter  int unsigned UNITS   = 1,
-  parameter  int unsigned EVENTS  = 1,
-  localparam int unsigned UNIT_W  = (UNITS > 1) ? $clog2(UNITS) : 1,
-  localparam int unsigned EVENT_W = (EVENTS > 1) ? $clog2(EVENTS) : 1
+    parameter  int unsigned UNITS   = 1,
+    parameter  int unsigned EVENTS  = 1,
+    localparam int unsigned UNIT_W  = (UNITS > 1) ? $clog2(UNITS) : 1,
+    localparam int unsigned EVENT_W = (EVENTS > 1) ? $clog2(EVENTS) : 1
 ) (
-  input  logic                             clk,
-  input  logic                             rst_n,
-  input  logic [    UNITS-1:0][EVENTS-1:0] events,
-  input  logic                             clear_all,
-  input  logic                             clear_one,
-  input  logic [   UNIT_W-1:0]             clear_unit,
-  input  logic [  EVENT_W-1:0]             clear_event,
-  input  logic [   UNIT_W-1:0]             read_unit,
-  input  logic [  EVENT_W-1:0]             read_event,
-  output logic [COUNTER_W-1:0]             read_count
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [    UNITS-1:0][EVENTS-1:0] events,
+    input  logic                             clear_all,
+    input  logic                             clear_one,
+    input  logic [   UNIT_W-1:0]             clear_unit,
+    input  logic [  EVENT_W-1:0]             clear_event,
+    input  logic [   UNIT_W-1:0]             read_unit,
+    input  logic [  EVENT_W-1:0]             read_event,
+    output logic [COUNTER_W-1:0]             read_count
 );
 
   logic [UNITS-1:0][EVENTS-1:0][COUNTER_W-1:0] count;

@@ -284,21 +284,21 @@ module sng_fanout
 
   for (genvar port = 0; port < 2; port++) begin : g_port
     sng_fanout_port u_port (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(keep[port]),
-        .entry   (row_data[port]),
-        .kind    (read_walk_q.kind),
-        .fresh   (read_walk_q.fresh),
-        .order   (read_walk_q.order),
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (keep[port]),
+        .entry     (row_data[port]),
+        .kind      (read_walk_q.kind),
+        .fresh     (read_walk_q.fresh),
+        .order     (read_walk_q.order),
         .slot_first(read_walk_q.slot_first),
-        .d_bid   (read_walk_q.d_bid),
-        .d_ask   (read_walk_q.d_ask),
-        .etf_bid (read_walk_q.etf_bid),
-        .etf_ask (read_walk_q.etf_ask),
-        .upd_out (upd_out[port]),
-        .queued  (port_queued[port]),
-        .busy    (port_busy[port])
+        .d_bid     (read_walk_q.d_bid),
+        .d_ask     (read_walk_q.d_ask),
+        .etf_bid   (read_walk_q.etf_bid),
+        .etf_ask   (read_walk_q.etf_ask),
+        .upd_out   (upd_out[port]),
+        .queued    (port_queued[port]),
+        .busy      (port_busy[port])
     );
   end
 

@@ -81,10 +81,10 @@ module sng_fanout_port
   assign magnitude = (entry.weight < 0) ? -COV_DELTA_W'(entry.weight) : COV_DELTA_W'(entry.weight);
 
   always_comb begin
-    meta        = '0;
-    meta.basket = entry.basket;
-    meta.etf    = entry.etf;
-    meta.order  = order;
+    meta            = '0;
+    meta.basket     = entry.basket;
+    meta.etf        = entry.etf;
+    meta.order      = order;
     meta.slot_first = slot_first;
     case (kind)
       WALK_UNDO:   meta.kind = UPD_UNDO;

@@ -3,30 +3,18 @@
 interface sng_leg_read_if
   import sng_pkg::*;
 (
-  input logic clk,
-  input logic rst_n
+    input logic clk,
+    input logic rst_n
 );
 
-  logic             req_valid;
-  logic             req_ready;
-  logic [LEG_W-1:0] req_leg;
-  logic             rsp_valid;
-  leg_view_t        rsp;
+  logic                  req_valid;
+  logic                  req_ready;
+  logic      [LEG_W-1:0] req_leg;
+  logic                  rsp_valid;
+  leg_view_t             rsp;
 
-  modport host (
-    output req_valid,
-    output req_leg,
-    input  req_ready,
-    input  rsp_valid,
-    input  rsp
-  );
+  modport host(output req_valid, output req_leg, input req_ready, input rsp_valid, input rsp);
 
-  modport slice (
-    input  req_valid,
-    input  req_leg,
-    output req_ready,
-    output rsp_valid,
-    output rsp
-  );
+  modport slice(input req_valid, input req_leg, output req_ready, output rsp_valid, output rsp);
 
 endinterface

@@ -251,52 +251,52 @@ module sng_leg_state
   );
 
   sng_spec_buffer u_buffer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slot_state   (ctl.slot_state),
-      .issue_leg    (rec.leg),
-      .issue_hit    (issue_hit),
-      .issue_open   (issue_open),
-      .issue_slot   (issue_slot),
-      .scan_leg     (scan_leg),
-      .scan_hit     (scan_hit),
-      .scan_index   (scan_index),
-      .stage_leg    (s1_leg_q),
-      .stage_hit    (stage_hit),
-      .stage_index  (stage_index),
-      .read_index   (read_index),
-      .read_word    (entry_word),
-      .read_walked  (entry_walked),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_state        (ctl.slot_state),
+      .issue_leg         (rec.leg),
+      .issue_hit         (issue_hit),
+      .issue_open        (issue_open),
+      .issue_slot        (issue_slot),
+      .scan_leg          (scan_leg),
+      .scan_hit          (scan_hit),
+      .scan_index        (scan_index),
+      .stage_leg         (s1_leg_q),
+      .stage_hit         (stage_hit),
+      .stage_index       (stage_index),
+      .read_index        (read_index),
+      .read_word         (entry_word),
+      .read_walked       (entry_walked),
       .stage_walked_index(s2_entry_q),
-      .stage_walked (stage_walked),
-      .read_slot    (entry_slot),
-      .read_tag     (entry_tag),
-      .resolve_valid(resolve_valid),
-      .resolve_index(resolve_index),
-      .resolve_leg  (resolve_leg),
-      .resolve_kill (resolve_kill),
-      .resolve_issue(grant_res),
-      .write_valid  (s2_valid_q && s2_entry_write_q),
-      .write_alloc  (s2_alloc_q),
-      .write_index  (s2_entry_q),
-      .write_leg    (s2_leg_q),
-      .write_slot   (s2_order_q.slot),
-      .write_epoch  (s2_order_q.epoch),
-      .write_tag    (s2_order_q.tag),
-      .write_word   (s2_next_q),
-      .write_walked (s2_walk_q),
-      .free_valid   (buf_free_valid),
-      .free_index   (s2_entry_q),
-      .pending_valid(buf_pending_valid),
-      .pending_index(s2_entry_q),
-      .release_valid(buf_release_valid),
-      .release_index(buf_release_index),
-      .revisit_valid(buf_revisit_valid),
-      .revisit_index(scan_index),
-      .valid_mask   (entry_valid),
-      .count        (entry_count),
-      .revisit_any  (revisit_any),
-      .busy         (entry_busy)
+      .stage_walked      (stage_walked),
+      .read_slot         (entry_slot),
+      .read_tag          (entry_tag),
+      .resolve_valid     (resolve_valid),
+      .resolve_index     (resolve_index),
+      .resolve_leg       (resolve_leg),
+      .resolve_kill      (resolve_kill),
+      .resolve_issue     (grant_res),
+      .write_valid       (s2_valid_q && s2_entry_write_q),
+      .write_alloc       (s2_alloc_q),
+      .write_index       (s2_entry_q),
+      .write_leg         (s2_leg_q),
+      .write_slot        (s2_order_q.slot),
+      .write_epoch       (s2_order_q.epoch),
+      .write_tag         (s2_order_q.tag),
+      .write_word        (s2_next_q),
+      .write_walked      (s2_walk_q),
+      .free_valid        (buf_free_valid),
+      .free_index        (s2_entry_q),
+      .pending_valid     (buf_pending_valid),
+      .pending_index     (s2_entry_q),
+      .release_valid     (buf_release_valid),
+      .release_index     (buf_release_index),
+      .revisit_valid     (buf_revisit_valid),
+      .revisit_index     (scan_index),
+      .valid_mask        (entry_valid),
+      .count             (entry_count),
+      .revisit_any       (revisit_any),
+      .busy              (entry_busy)
   );
 
   sng_stale_scanner u_scanner (
@@ -723,22 +723,22 @@ module sng_leg_state
   assign push = s2_valid_q && s2_walk_q;
 
   always_comb begin
-    push_epoch                 = (s2_kind_q == WALK_TICK) ? s2_order_q.epoch : ctl.epoch;
-    push_slot                  = '0;
-    push_slot.walk.kind        = s2_kind_q;
-    push_slot.walk.leg         = s2_leg_q;
-    push_slot.walk.list        = s2_list_q;
-    push_slot.walk.d_bid       = s2_d_bid_q;
-    push_slot.walk.d_ask       = s2_d_ask_q;
-    push_slot.walk.etf_bid     = s2_next_q.bid;
-    push_slot.walk.etf_ask     = s2_next_q.ask;
-    push_slot.walk.fresh       = s2_change_q;
+    push_epoch = (s2_kind_q == WALK_TICK) ? s2_order_q.epoch : ctl.epoch;
+    push_slot = '0;
+    push_slot.walk.kind = s2_kind_q;
+    push_slot.walk.leg = s2_leg_q;
+    push_slot.walk.list = s2_list_q;
+    push_slot.walk.d_bid = s2_d_bid_q;
+    push_slot.walk.d_ask = s2_d_ask_q;
+    push_slot.walk.etf_bid = s2_next_q.bid;
+    push_slot.walk.etf_ask = s2_next_q.ask;
+    push_slot.walk.fresh = s2_change_q;
     // Count a leg once per slot in the banks: on its first walk under the entry, and on its undo
     push_slot.walk.slot_first  = (s2_kind_q == WALK_UNDO) ||
         (s2_kind_q == WALK_TICK && s2_entry_write_q && (s2_alloc_q || !stage_walked));
     push_slot.walk.order.epoch = push_epoch;
-    push_slot.release_entry    = s2_kind_q == WALK_UNDO;
-    push_slot.entry            = s2_entry_q;
+    push_slot.release_entry = s2_kind_q == WALK_UNDO;
+    push_slot.entry = s2_entry_q;
     case (s2_kind_q)
       WALK_TICK: begin
         push_slot.walk.order = s2_order_q;

@@ -138,20 +138,20 @@ package sng_pkg;
 
   // Ordering attributes that travel with a record, a walk and an update
   typedef struct packed {
-    logic                spec;
-    logic [SLOT_W-1:0]   slot;
-    logic [EPOCH_W-1:0]  epoch;
-    logic [TAG_W-1:0]    tag;
+    logic               spec;
+    logic [SLOT_W-1:0]  slot;
+    logic [EPOCH_W-1:0] epoch;
+    logic [TAG_W-1:0]   tag;
   } order_t;
 
   // Tracker to slice
   typedef struct packed {
-    rec_body_t                body;
-    logic [VENUES-1:0]        venue_onehot;
-    logic [BUCKET_W-1:0]      bucket0;
-    logic [BUCKET_W-1:0]      bucket1;
-    logic [GAP_EPOCH_W-1:0]   gap_epoch;
-    order_t                   order;
+    rec_body_t              body;
+    logic [VENUES-1:0]      venue_onehot;
+    logic [BUCKET_W-1:0]    bucket0;
+    logic [BUCKET_W-1:0]    bucket1;
+    logic [GAP_EPOCH_W-1:0] gap_epoch;
+    order_t                 order;
   } slice_rec_t;
 
   // Symbol lookup to leg state
@@ -188,16 +188,16 @@ package sng_pkg;
   } list_ptr_t;
 
   typedef struct packed {
-    walk_kind_e                 kind;
-    logic [LEG_W-1:0]           leg;
-    list_ptr_t [1:0]            list;
-    logic signed [DELTA_W-1:0]  d_bid;
-    logic signed [DELTA_W-1:0]  d_ask;
-    logic signed [PRICE_W-1:0]  etf_bid;
-    logic signed [PRICE_W-1:0]  etf_ask;
-    fresh_change_e              fresh;
-    order_t                     order;
-    logic                       slot_first;
+    walk_kind_e                kind;
+    logic [LEG_W-1:0]          leg;
+    list_ptr_t [1:0]           list;
+    logic signed [DELTA_W-1:0] d_bid;
+    logic signed [DELTA_W-1:0] d_ask;
+    logic signed [PRICE_W-1:0] etf_bid;
+    logic signed [PRICE_W-1:0] etf_ask;
+    fresh_change_e             fresh;
+    order_t                    order;
+    logic                      slot_first;
   } walk_t;
 
   // Membership list entry and row
@@ -221,37 +221,37 @@ package sng_pkg;
   } upd_kind_e;
 
   typedef struct packed {
-    upd_kind_e                      kind;
-    logic [BASKET_W-1:0]            basket;
-    logic                           etf;
-    logic signed [PROD_W-1:0]       prod_bid;
-    logic signed [PROD_W-1:0]       prod_ask;
-    logic signed [PRICE_W-1:0]      raw_bid;
-    logic signed [PRICE_W-1:0]      raw_ask;
-    logic signed [COV_DELTA_W-1:0]  cov;
-    logic signed [1:0]              crit;
-    order_t                         order;
-    logic                           slot_first;
+    upd_kind_e                     kind;
+    logic [BASKET_W-1:0]           basket;
+    logic                          etf;
+    logic signed [PROD_W-1:0]      prod_bid;
+    logic signed [PROD_W-1:0]      prod_ask;
+    logic signed [PRICE_W-1:0]     raw_bid;
+    logic signed [PRICE_W-1:0]     raw_ask;
+    logic signed [COV_DELTA_W-1:0] cov;
+    logic signed [1:0]             crit;
+    order_t                        order;
+    logic                          slot_first;
   } upd_t;
 
   // Bank to resolver, one per applied update
   typedef struct packed {
-    upd_kind_e                     kind;
-    logic [BASKET_W-1:0]           basket;
-    logic [ACC_W-1:0]              nav_bid_sum;
-    logic [ACC_W-1:0]              nav_bid_carry;
-    logic [ACC_W-1:0]              nav_ask_sum;
-    logic [ACC_W-1:0]              nav_ask_carry;
-    logic signed [SCALED_W-1:0]    etf_scaled_bid;
-    logic signed [SCALED_W-1:0]    etf_scaled_ask;
-    logic signed [PRICE_W-1:0]     etf_raw_bid;
-    logic signed [PRICE_W-1:0]     etf_raw_ask;
-    logic [COV_W-1:0]              coverage;
-    logic signed [CRIT_W-1:0]      bad_critical;
-    logic [SLOTS-1:0]              slot_mask;
-    logic [SLOTS-1:0]              slot_pending;
-    logic                          rebuilding;
-    order_t                        order;
+    upd_kind_e                  kind;
+    logic [BASKET_W-1:0]        basket;
+    logic [ACC_W-1:0]           nav_bid_sum;
+    logic [ACC_W-1:0]           nav_bid_carry;
+    logic [ACC_W-1:0]           nav_ask_sum;
+    logic [ACC_W-1:0]           nav_ask_carry;
+    logic signed [SCALED_W-1:0] etf_scaled_bid;
+    logic signed [SCALED_W-1:0] etf_scaled_ask;
+    logic signed [PRICE_W-1:0]  etf_raw_bid;
+    logic signed [PRICE_W-1:0]  etf_raw_ask;
+    logic [COV_W-1:0]           coverage;
+    logic signed [CRIT_W-1:0]   bad_critical;
+    logic [SLOTS-1:0]           slot_mask;
+    logic [SLOTS-1:0]           slot_pending;
+    logic                       rebuilding;
+    order_t                     order;
   } eval_t;
 
   // Output messages
@@ -306,10 +306,10 @@ package sng_pkg;
   } host_op_e;
 
   typedef struct packed {
-    host_op_e                 op;
-    logic [3:0]               table_sel;
-    logic [HOST_ADDR_W-1:0]   addr;
-    logic [HOST_DATA_W-1:0]   wdata;
+    host_op_e               op;
+    logic [3:0]             table_sel;
+    logic [HOST_ADDR_W-1:0] addr;
+    logic [HOST_DATA_W-1:0] wdata;
   } host_req_t;
 
   typedef struct packed {
@@ -334,11 +334,11 @@ package sng_pkg;
   } table_e;
 
   typedef struct packed {
-    logic                 venue;
-    logic [CHAN_W-1:0]    channel;
-    logic [PRICE_W-1:0]   band;
-    logic [TIME_W-1:0]    stale_limit;
-    list_ptr_t [1:0]      list;
+    logic               venue;
+    logic [CHAN_W-1:0]  channel;
+    logic [PRICE_W-1:0] band;
+    logic [TIME_W-1:0]  stale_limit;
+    list_ptr_t [1:0]    list;
   } leg_cfg_t;
 
   typedef struct packed {
@@ -360,9 +360,9 @@ package sng_pkg;
   } scrub_entry_t;
 
   typedef struct packed {
-    logic signed [CASH_W-1:0]  cash;
-    logic [SCRUB_ADDR_W-1:0]   first;
-    logic [SCRUB_LEN_W-1:0]    count;
+    logic signed [CASH_W-1:0] cash;
+    logic [SCRUB_ADDR_W-1:0]  first;
+    logic [SCRUB_LEN_W-1:0]   count;
   } scrub_basket_t;
 
   // Static configuration from the register block
@@ -386,17 +386,17 @@ package sng_pkg;
 
   // Row of an accumulator bank
   typedef struct packed {
-    logic [ACC_W-1:0]                  nav_bid_sum;
-    logic [ACC_W-1:0]                  nav_bid_carry;
-    logic [ACC_W-1:0]                  nav_ask_sum;
-    logic [ACC_W-1:0]                  nav_ask_carry;
-    logic signed [SCALED_W-1:0]        etf_scaled_bid;
-    logic signed [SCALED_W-1:0]        etf_scaled_ask;
-    logic signed [PRICE_W-1:0]         etf_raw_bid;
-    logic signed [PRICE_W-1:0]         etf_raw_ask;
-    logic [COV_W-1:0]                  coverage;
-    logic signed [CRIT_W-1:0]          bad_critical;
-    logic [SLOTS-1:0][SLOT_CNT_W-1:0]  slot_count;
+    logic [ACC_W-1:0]                 nav_bid_sum;
+    logic [ACC_W-1:0]                 nav_bid_carry;
+    logic [ACC_W-1:0]                 nav_ask_sum;
+    logic [ACC_W-1:0]                 nav_ask_carry;
+    logic signed [SCALED_W-1:0]       etf_scaled_bid;
+    logic signed [SCALED_W-1:0]       etf_scaled_ask;
+    logic signed [PRICE_W-1:0]        etf_raw_bid;
+    logic signed [PRICE_W-1:0]        etf_raw_ask;
+    logic [COV_W-1:0]                 coverage;
+    logic signed [CRIT_W-1:0]         bad_critical;
+    logic [SLOTS-1:0][SLOT_CNT_W-1:0] slot_count;
   } acc_row_t;
 
   // Background port of a bank
@@ -408,33 +408,33 @@ package sng_pkg;
   } bg_op_e;
 
   typedef struct packed {
-    bg_op_e                    op;
-    logic [ROW_W-1:0]          row;
-    logic signed [CASH_W-1:0]  cash;
-    logic signed [CRIT_W-1:0]  bad_critical;
-    logic                      rebuilding;
+    bg_op_e                   op;
+    logic [ROW_W-1:0]         row;
+    logic signed [CASH_W-1:0] cash;
+    logic signed [CRIT_W-1:0] bad_critical;
+    logic                     rebuilding;
   } bg_req_t;
 
   typedef struct packed {
-    acc_row_t          row;
-    logic [SLOTS-1:0]  slot_mask;
-    logic              touched;
-    logic              rebuilding;
+    acc_row_t         row;
+    logic [SLOTS-1:0] slot_mask;
+    logic             touched;
+    logic             rebuilding;
   } bg_rsp_t;
 
   // Scrubber and swap correction, applied in the update pipeline
   typedef struct packed {
-    logic [BASKET_W-1:0]           basket;
-    logic [ACC_W-1:0]              d_nav_bid;
-    logic [ACC_W-1:0]              d_nav_ask;
-    logic [COV_W-1:0]              d_coverage;
-    logic [CRIT_W-1:0]             d_bad_critical;
-    logic                          etf_write;
-    logic signed [SCALED_W-1:0]    etf_scaled_bid;
-    logic signed [SCALED_W-1:0]    etf_scaled_ask;
-    logic signed [PRICE_W-1:0]     etf_raw_bid;
-    logic signed [PRICE_W-1:0]     etf_raw_ask;
-    logic                          rebuild_clear;
+    logic [BASKET_W-1:0]        basket;
+    logic [ACC_W-1:0]           d_nav_bid;
+    logic [ACC_W-1:0]           d_nav_ask;
+    logic [COV_W-1:0]           d_coverage;
+    logic [CRIT_W-1:0]          d_bad_critical;
+    logic                       etf_write;
+    logic signed [SCALED_W-1:0] etf_scaled_bid;
+    logic signed [SCALED_W-1:0] etf_scaled_ask;
+    logic signed [PRICE_W-1:0]  etf_raw_bid;
+    logic signed [PRICE_W-1:0]  etf_raw_ask;
+    logic                       rebuild_clear;
   } fix_t;
 
   // Committed leg read for the scrubber
@@ -510,28 +510,51 @@ package sng_pkg;
   localparam int unsigned SWEEP_TOKEN_W = 2;
 
   // Cuckoo and slice hashes: each output bit is the parity of the ID under one fixed mask
-  localparam logic [ID_W-1:0] HASH_MASK [28] = '{
-    64'h16fb68039b8b425a, 64'hf450609e890f6f48, 64'h4a3d391c1852180f, 64'h630c5b09ffdde052,
-    64'h4b38a5a68e7a84d2, 64'h9048a33f39f5dc3a, 64'h9b0046545a8c9e96, 64'h03fa615be475825f,
-    64'h29c96baf9a5fae06, 64'h0630377b8acfaeec, 64'h4ef87c1dba566121, 64'h3c2df864ff2e055e,
-    64'hf78b9d1d2dfe7221, 64'hbda356c3f932e395, 64'h8c15160f794d6908, 64'h41301459cac816ea,
-    64'h2b5bf36d3aa28a1e, 64'h12bd1df17c540fdf, 64'h1fc2f20f3f66b062, 64'hf790e520b92a8dae,
-    64'he483703f8c41f01f, 64'h3a3c12ea3bcb15dc, 64'hcbb359f7edafa618, 64'h06c0293921643149,
-    64'h40651d7c0aa8b9b9, 64'h11d827977f8e6667, 64'h0debcba7329a6925, 64'hee5112e0a98b4abe
+  localparam logic [ID_W-1:0] HASH_MASK[28] = '{
+      64'h16fb68039b8b425a,
+      64'hf450609e890f6f48,
+      64'h4a3d391c1852180f,
+      64'h630c5b09ffdde052,
+      64'h4b38a5a68e7a84d2,
+      64'h9048a33f39f5dc3a,
+      64'h9b0046545a8c9e96,
+      64'h03fa615be475825f,
+      64'h29c96baf9a5fae06,
+      64'h0630377b8acfaeec,
+      64'h4ef87c1dba566121,
+      64'h3c2df864ff2e055e,
+      64'hf78b9d1d2dfe7221,
+      64'hbda356c3f932e395,
+      64'h8c15160f794d6908,
+      64'h41301459cac816ea,
+      64'h2b5bf36d3aa28a1e,
+      64'h12bd1df17c540fdf,
+      64'h1fc2f20f3f66b062,
+      64'hf790e520b92a8dae,
+      64'he483703f8c41f01f,
+      64'h3a3c12ea3bcb15dc,
+      64'hcbb359f7edafa618,
+      64'h06c0293921643149,
+      64'h40651d7c0aa8b9b9,
+      64'h11d827977f8e6667,
+      64'h0debcba7329a6925,
+      64'hee5112e0a98b4abe
   };
 
-  function automatic logic [BUCKET_W-1:0] bucket_hash(input logic [ID_W-1:0] id, input int unsigned way);
+  function automatic logic [BUCKET_W-1:0] bucket_hash(input logic [ID_W-1:0] id,
+                                                      input int unsigned way);
     logic [BUCKET_W-1:0] h;
     for (int unsigned i = 0; i < BUCKET_W; i++) begin
-      h[i] = ^(id & HASH_MASK[way * BUCKET_W + i]);
+      h[i] = ^(id & HASH_MASK[way*BUCKET_W+i]);
     end
     return h;
   endfunction
 
-  function automatic logic [SLICE_HASH_W-1:0] slice_hash(input logic [ID_W-1:0] id, input logic [ID_W-1:0] seed);
+  function automatic logic [SLICE_HASH_W-1:0] slice_hash(input logic [ID_W-1:0] id,
+                                                         input logic [ID_W-1:0] seed);
     logic [SLICE_HASH_W-1:0] h;
     for (int unsigned i = 0; i < SLICE_HASH_W; i++) begin
-      h[i] = ^((id ^ seed) & HASH_MASK[2 * BUCKET_W + i]);
+      h[i] = ^((id ^ seed) & HASH_MASK[2*BUCKET_W+i]);
     end
     return h;
   endfunction

@@ -1,17 +1,17 @@
 // One-read one-write RAM wrapper
 
 module sng_ram_1r1w #(
-  parameter int unsigned DEPTH = 128,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 128,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              rd_en,
-  input  logic [ADDR_W-1:0] rd_addr,
-  output logic [WIDTH-1:0]  rd_data,
-  input  logic              wr_en,
-  input  logic [ADDR_W-1:0] wr_addr,
-  input  logic [WIDTH-1:0]  wr_data
+    input  logic              clk,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data
 );
 
 `ifdef SYNTHESIS
@@ -35,10 +35,10 @@ module sng_ram_1r1w #(
     for (genvar row = TILE_ROWS; row < ROW_SLOTS; row++) begin : g_pad
       assign tile_data[row] = '0;
     end
-    logic [TILE_COLS*TILE_WIDTH-1:0]                wr_data_wide;
-    logic [ROW_SEL_W-1:0]                           rd_row_q;
+    logic [TILE_COLS*TILE_WIDTH-1:0] wr_data_wide;
+    logic [           ROW_SEL_W-1:0] rd_row_q;
 
-    assign wr_data_wide = {{(TILE_COLS * TILE_WIDTH - WIDTH){1'b0}}, wr_data};
+    assign wr_data_wide = {{(TILE_COLS * TILE_WIDTH - WIDTH) {1'b0}}, wr_data};
 
     // Track the row that the last read addressed
     always_ff @(posedge clk) begin
@@ -51,27 +51,27 @@ module sng_ram_1r1w #(
       for (genvar col = 0; col < TILE_COLS; col++) begin : g_col
         if (SHALLOW_TILE) begin : g_shallow
           fakeregfile_64x64 u_tile (
-            .rclk     (clk),
-            .wclk     (clk),
-            .ren_in   (rd_en),
-            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
-            .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-            .wen_in   (wr_en),
-            .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
-            .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in ({TILE_WIDTH{1'b1}})
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (rd_en),
+              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (wr_en),
+              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else begin : g_deep
           fakeregfile_128x64 u_tile (
-            .rclk     (clk),
-            .wclk     (clk),
-            .ren_in   (rd_en && ((rd_addr >> TILE_ADDR_W) == row)),
-            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
-            .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-            .wen_in   (wr_en && ((wr_addr >> TILE_ADDR_W) == row)),
-            .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
-            .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in ({TILE_WIDTH{1'b1}})
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (rd_en && ((rd_addr >> TILE_ADDR_W) == row)),
+              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (wr_en && ((wr_addr >> TILE_ADDR_W) == row)),
+              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end
       end
@@ -79,7 +79,7 @@ module sng_ram_1r1w #(
 
     assign rd_data = tile_data[rd_row_q][WIDTH-1:0];
   end else begin : g_flops
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
       if (wr_en) begin
@@ -91,7 +91,7 @@ module sng_ram_1r1w #(
     end
   end
 `else
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // Read returns the old word when both ports meet on one address
   always_ff @(posedge clk) begin

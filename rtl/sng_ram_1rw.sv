@@ -1,16 +1,16 @@
 // Single-port RAM wrapper
 
 module sng_ram_1rw #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wr_data,
-  output logic [WIDTH-1:0]  rd_data
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    output logic [ WIDTH-1:0] rd_data
 );
 
 `ifdef SYNTHESIS
@@ -34,10 +34,10 @@ module sng_ram_1rw #(
     for (genvar row = TILE_ROWS; row < ROW_SLOTS; row++) begin : g_pad
       assign tile_data[row] = '0;
     end
-    logic [TILE_COLS*TILE_WIDTH-1:0]                wr_data_wide;
-    logic [ROW_SEL_W-1:0]                           row_q;
+    logic [TILE_COLS*TILE_WIDTH-1:0] wr_data_wide;
+    logic [           ROW_SEL_W-1:0] row_q;
 
-    assign wr_data_wide = {{(TILE_COLS * TILE_WIDTH - WIDTH){1'b0}}, wr_data};
+    assign wr_data_wide = {{(TILE_COLS * TILE_WIDTH - WIDTH) {1'b0}}, wr_data};
 
     // Track the row of the last access
     always_ff @(posedge clk) begin
@@ -50,21 +50,21 @@ module sng_ram_1rw #(
       for (genvar col = 0; col < TILE_COLS; col++) begin : g_col
         if (WIDE_TILE) begin : g_wide
           fakeram7_256x256 u_tile (
-            .clk    (clk),
-            .ce_in  (en && ((addr >> TILE_ADDR_W) == row)),
-            .we_in  (we),
-            .addr_in(addr[TILE_ADDR_W-1:0]),
-            .wd_in  (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+              .clk    (clk),
+              .ce_in  (en && ((addr >> TILE_ADDR_W) == row)),
+              .we_in  (we),
+              .addr_in(addr[TILE_ADDR_W-1:0]),
+              .wd_in  (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_narrow
           fakeram_256x64 u_tile (
-            .clk    (clk),
-            .ce_in  (en && ((addr >> TILE_ADDR_W) == row)),
-            .we_in  (we),
-            .addr_in(addr[TILE_ADDR_W-1:0]),
-            .wd_in  (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+              .clk    (clk),
+              .ce_in  (en && ((addr >> TILE_ADDR_W) == row)),
+              .we_in  (we),
+              .addr_in(addr[TILE_ADDR_W-1:0]),
+              .wd_in  (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end
@@ -72,7 +72,7 @@ module sng_ram_1rw #(
 
     assign rd_data = tile_data[row_q][WIDTH-1:0];
   end else begin : g_flops
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -85,7 +85,7 @@ module sng_ram_1rw #(
     end
   end
 `else
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // A write cycle leaves the read data unchanged
   always_ff @(posedge clk) begin

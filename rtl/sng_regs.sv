@@ -4,55 +4,55 @@ module sng_regs
   import sng_pkg::*;
   import sng_regs_pkg::*;
 #(
-  parameter bit NAV_PUB_EN = 1'b1,
-  parameter bit SHADOW_EN  = 1'b1
+    parameter bit NAV_PUB_EN = 1'b1,
+    parameter bit SHADOW_EN  = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Host registers
-  input  logic [REG_ADDR_W-1:0] s_axil_awaddr,
-  input  logic [           2:0] s_axil_awprot,
-  input  logic                  s_axil_awvalid,
-  output logic                  s_axil_awready,
-  input  logic [REG_DATA_W-1:0] s_axil_wdata,
-  input  logic [REG_STRB_W-1:0] s_axil_wstrb,
-  input  logic                  s_axil_wvalid,
-  output logic                  s_axil_wready,
-  output logic [           1:0] s_axil_bresp,
-  output logic                  s_axil_bvalid,
-  input  logic                  s_axil_bready,
-  input  logic [REG_ADDR_W-1:0] s_axil_araddr,
-  input  logic [           2:0] s_axil_arprot,
-  input  logic                  s_axil_arvalid,
-  output logic                  s_axil_arready,
-  output logic [REG_DATA_W-1:0] s_axil_rdata,
-  output logic [           1:0] s_axil_rresp,
-  output logic                  s_axil_rvalid,
-  input  logic                  s_axil_rready,
+    // Host registers
+    input  logic [REG_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [           2:0] s_axil_awprot,
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    input  logic [REG_DATA_W-1:0] s_axil_wdata,
+    input  logic [REG_STRB_W-1:0] s_axil_wstrb,
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    output logic [           1:0] s_axil_bresp,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    input  logic [REG_ADDR_W-1:0] s_axil_araddr,
+    input  logic [           2:0] s_axil_arprot,
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    output logic [REG_DATA_W-1:0] s_axil_rdata,
+    output logic [           1:0] s_axil_rresp,
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
 
-  output cfg_t cfg,
+    output cfg_t cfg,
 
-  // Table ports
-         sng_host_if.host              lookup_host   [SLICES],
-         sng_host_if.host              leg_host      [SLICES],
-         sng_host_if.host              fanout_host   [SLICES],
-         sng_host_if.host              resolver_host,
-         sng_host_if.host              scrub_host,
-         sng_host_if.host              tracker_host,
-         sng_bg_if.host                basket_bg,
-  output logic            [BANK_W-1:0] basket_bg_bank,
+    // Table ports
+           sng_host_if.host              lookup_host   [SLICES],
+           sng_host_if.host              leg_host      [SLICES],
+           sng_host_if.host              fanout_host   [SLICES],
+           sng_host_if.host              resolver_host,
+           sng_host_if.host              scrub_host,
+           sng_host_if.host              tracker_host,
+           sng_bg_if.host                basket_bg,
+    output logic            [BANK_W-1:0] basket_bg_bank,
 
-  // Event pulses
-  input logic [         LANES-1:0][EV_PARSE_COUNT-1:0] parse_events,
-  input logic [         LANES-1:0][EV_TRACK_COUNT-1:0] track_events,
-  input logic [        SLICES-1:0][EV_SLICE_COUNT-1:0] slice_events,
-  input logic [  EV_OUT_COUNT-1:0]                     out_events,
-  input logic [EV_SCRUB_COUNT-1:0]                     scrub_events,
+    // Event pulses
+    input logic [         LANES-1:0][EV_PARSE_COUNT-1:0] parse_events,
+    input logic [         LANES-1:0][EV_TRACK_COUNT-1:0] track_events,
+    input logic [        SLICES-1:0][EV_SLICE_COUNT-1:0] slice_events,
+    input logic [  EV_OUT_COUNT-1:0]                     out_events,
+    input logic [EV_SCRUB_COUNT-1:0]                     scrub_events,
 
-  input  logic init_done,
-  input  logic swap_active,
-  output logic irq
+    input  logic init_done,
+    input  logic swap_active,
+    output logic irq
 );
 
   localparam int unsigned DATA_INDEX_W = $clog2(TBL_DATA_WORDS);
@@ -141,8 +141,8 @@ module sng_regs
 
   // Decode one counter address of a group
   function automatic counter_select_t select_counter(
-    input logic [REG_ADDR_W-1:0] addr, input logic [REG_ADDR_W-1:0] base, input int unsigned stride,
-    input int unsigned unit_count, input int unsigned event_count);
+      input logic [REG_ADDR_W-1:0] addr, input logic [REG_ADDR_W-1:0] base,
+      input int unsigned stride, input int unsigned unit_count, input int unsigned event_count);
     counter_select_t                  result;
     logic            [REG_ADDR_W-1:0] offset;
     int unsigned                      unit_shift;
@@ -180,57 +180,57 @@ module sng_regs
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
   sng_axil_slave u_axil (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .reg_write      (reg_write),
-    .reg_write_addr (reg_write_addr),
-    .reg_write_data (reg_write_data),
-    .reg_write_strb (reg_write_strb),
-    .reg_write_error(reg_write_error),
-    .reg_read_addr  (reg_read_addr),
-    .reg_read_data  (reg_read_data),
-    .reg_read_error (reg_read_error)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .reg_write      (reg_write),
+      .reg_write_addr (reg_write_addr),
+      .reg_write_data (reg_write_data),
+      .reg_write_strb (reg_write_strb),
+      .reg_write_error(reg_write_error),
+      .reg_read_addr  (reg_read_addr),
+      .reg_read_data  (reg_read_data),
+      .reg_read_error (reg_read_error)
   );
 
   // Decode counter addresses
   always_comb begin
     write_select[GROUP_PARSE] =
-      select_counter(reg_write_addr, CNT_PARSE_BASE, CNT_PARSE_STRIDE, LANES, EV_PARSE_COUNT);
+        select_counter(reg_write_addr, CNT_PARSE_BASE, CNT_PARSE_STRIDE, LANES, EV_PARSE_COUNT);
     write_select[GROUP_TRACK] =
-      select_counter(reg_write_addr, CNT_TRACK_BASE, CNT_TRACK_STRIDE, LANES, EV_TRACK_COUNT);
+        select_counter(reg_write_addr, CNT_TRACK_BASE, CNT_TRACK_STRIDE, LANES, EV_TRACK_COUNT);
     write_select[GROUP_SLICE] =
-      select_counter(reg_write_addr, CNT_SLICE_BASE, CNT_SLICE_STRIDE, SLICES, EV_SLICE_COUNT);
+        select_counter(reg_write_addr, CNT_SLICE_BASE, CNT_SLICE_STRIDE, SLICES, EV_SLICE_COUNT);
     write_select[GROUP_OUT] =
-      select_counter(reg_write_addr, CNT_OUT_BASE, 4 * EV_OUT_COUNT, 1, EV_OUT_COUNT);
+        select_counter(reg_write_addr, CNT_OUT_BASE, 4 * EV_OUT_COUNT, 1, EV_OUT_COUNT);
     write_select[GROUP_SCRUB] =
-      select_counter(reg_write_addr, CNT_SCRUB_BASE, 4 * EV_SCRUB_COUNT, 1, EV_SCRUB_COUNT);
+        select_counter(reg_write_addr, CNT_SCRUB_BASE, 4 * EV_SCRUB_COUNT, 1, EV_SCRUB_COUNT);
     read_select[GROUP_PARSE] =
-      select_counter(reg_read_addr, CNT_PARSE_BASE, CNT_PARSE_STRIDE, LANES, EV_PARSE_COUNT);
+        select_counter(reg_read_addr, CNT_PARSE_BASE, CNT_PARSE_STRIDE, LANES, EV_PARSE_COUNT);
     read_select[GROUP_TRACK] =
-      select_counter(reg_read_addr, CNT_TRACK_BASE, CNT_TRACK_STRIDE, LANES, EV_TRACK_COUNT);
+        select_counter(reg_read_addr, CNT_TRACK_BASE, CNT_TRACK_STRIDE, LANES, EV_TRACK_COUNT);
     read_select[GROUP_SLICE] =
-      select_counter(reg_read_addr, CNT_SLICE_BASE, CNT_SLICE_STRIDE, SLICES, EV_SLICE_COUNT);
+        select_counter(reg_read_addr, CNT_SLICE_BASE, CNT_SLICE_STRIDE, SLICES, EV_SLICE_COUNT);
     read_select[GROUP_OUT] =
-      select_counter(reg_read_addr, CNT_OUT_BASE, 4 * EV_OUT_COUNT, 1, EV_OUT_COUNT);
+        select_counter(reg_read_addr, CNT_OUT_BASE, 4 * EV_OUT_COUNT, 1, EV_OUT_COUNT);
     read_select[GROUP_SCRUB] =
-      select_counter(reg_read_addr, CNT_SCRUB_BASE, 4 * EV_SCRUB_COUNT, 1, EV_SCRUB_COUNT);
+        select_counter(reg_read_addr, CNT_SCRUB_BASE, 4 * EV_SCRUB_COUNT, 1, EV_SCRUB_COUNT);
   end
 
   always_comb begin
@@ -266,88 +266,88 @@ module sng_regs
   end
 
   assign counter_clear = reg_write && is_register(
-    reg_write_addr, REG_COUNTER_CLEAR
+      reg_write_addr, REG_COUNTER_CLEAR
   ) && write_bits[0];
 
   // Counter groups
   sng_counters #(
-    .UNITS (LANES),
-    .EVENTS(EV_PARSE_COUNT)
+      .UNITS (LANES),
+      .EVENTS(EV_PARSE_COUNT)
   ) u_parse_counters (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .events     (parse_events_q),
-    .clear_all  (counter_clear),
-    .clear_one  (reg_write && write_select[GROUP_PARSE].hit),
-    .clear_unit (write_select[GROUP_PARSE].unit),
-    .clear_event(write_select[GROUP_PARSE].event_index),
-    .read_unit  (read_select[GROUP_PARSE].unit),
-    .read_event (read_select[GROUP_PARSE].event_index),
-    .read_count (group_count[GROUP_PARSE])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .events     (parse_events_q),
+      .clear_all  (counter_clear),
+      .clear_one  (reg_write && write_select[GROUP_PARSE].hit),
+      .clear_unit (write_select[GROUP_PARSE].unit),
+      .clear_event(write_select[GROUP_PARSE].event_index),
+      .read_unit  (read_select[GROUP_PARSE].unit),
+      .read_event (read_select[GROUP_PARSE].event_index),
+      .read_count (group_count[GROUP_PARSE])
   );
 
   sng_counters #(
-    .UNITS (LANES),
-    .EVENTS(EV_TRACK_COUNT)
+      .UNITS (LANES),
+      .EVENTS(EV_TRACK_COUNT)
   ) u_track_counters (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .events     (track_events_q),
-    .clear_all  (counter_clear),
-    .clear_one  (reg_write && write_select[GROUP_TRACK].hit),
-    .clear_unit (write_select[GROUP_TRACK].unit),
-    .clear_event(write_select[GROUP_TRACK].event_index[2:0]),
-    .read_unit  (read_select[GROUP_TRACK].unit),
-    .read_event (read_select[GROUP_TRACK].event_index[2:0]),
-    .read_count (group_count[GROUP_TRACK])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .events     (track_events_q),
+      .clear_all  (counter_clear),
+      .clear_one  (reg_write && write_select[GROUP_TRACK].hit),
+      .clear_unit (write_select[GROUP_TRACK].unit),
+      .clear_event(write_select[GROUP_TRACK].event_index[2:0]),
+      .read_unit  (read_select[GROUP_TRACK].unit),
+      .read_event (read_select[GROUP_TRACK].event_index[2:0]),
+      .read_count (group_count[GROUP_TRACK])
   );
 
   sng_counters #(
-    .UNITS (SLICES),
-    .EVENTS(EV_SLICE_COUNT)
+      .UNITS (SLICES),
+      .EVENTS(EV_SLICE_COUNT)
   ) u_slice_counters (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .events     (slice_events_q),
-    .clear_all  (counter_clear),
-    .clear_one  (reg_write && write_select[GROUP_SLICE].hit),
-    .clear_unit (write_select[GROUP_SLICE].unit),
-    .clear_event(write_select[GROUP_SLICE].event_index),
-    .read_unit  (read_select[GROUP_SLICE].unit),
-    .read_event (read_select[GROUP_SLICE].event_index),
-    .read_count (group_count[GROUP_SLICE])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .events     (slice_events_q),
+      .clear_all  (counter_clear),
+      .clear_one  (reg_write && write_select[GROUP_SLICE].hit),
+      .clear_unit (write_select[GROUP_SLICE].unit),
+      .clear_event(write_select[GROUP_SLICE].event_index),
+      .read_unit  (read_select[GROUP_SLICE].unit),
+      .read_event (read_select[GROUP_SLICE].event_index),
+      .read_count (group_count[GROUP_SLICE])
   );
 
   sng_counters #(
-    .UNITS (1),
-    .EVENTS(EV_OUT_COUNT)
+      .UNITS (1),
+      .EVENTS(EV_OUT_COUNT)
   ) u_out_counters (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .events     (out_events_q),
-    .clear_all  (counter_clear),
-    .clear_one  (reg_write && write_select[GROUP_OUT].hit),
-    .clear_unit (1'b0),
-    .clear_event(write_select[GROUP_OUT].event_index[1:0]),
-    .read_unit  (1'b0),
-    .read_event (read_select[GROUP_OUT].event_index[1:0]),
-    .read_count (group_count[GROUP_OUT])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .events     (out_events_q),
+      .clear_all  (counter_clear),
+      .clear_one  (reg_write && write_select[GROUP_OUT].hit),
+      .clear_unit (1'b0),
+      .clear_event(write_select[GROUP_OUT].event_index[1:0]),
+      .read_unit  (1'b0),
+      .read_event (read_select[GROUP_OUT].event_index[1:0]),
+      .read_count (group_count[GROUP_OUT])
   );
 
   sng_counters #(
-    .UNITS (1),
-    .EVENTS(EV_SCRUB_COUNT)
+      .UNITS (1),
+      .EVENTS(EV_SCRUB_COUNT)
   ) u_scrub_counters (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .events     (scrub_events_q),
-    .clear_all  (counter_clear),
-    .clear_one  (reg_write && write_select[GROUP_SCRUB].hit),
-    .clear_unit (1'b0),
-    .clear_event(write_select[GROUP_SCRUB].event_index[1:0]),
-    .read_unit  (1'b0),
-    .read_event (read_select[GROUP_SCRUB].event_index[1:0]),
-    .read_count (group_count[GROUP_SCRUB])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .events     (scrub_events_q),
+      .clear_all  (counter_clear),
+      .clear_one  (reg_write && write_select[GROUP_SCRUB].hit),
+      .clear_unit (1'b0),
+      .clear_event(write_select[GROUP_SCRUB].event_index[1:0]),
+      .read_unit  (1'b0),
+      .read_event (read_select[GROUP_SCRUB].event_index[1:0]),
+      .read_count (group_count[GROUP_SCRUB])
   );
 
   // Interrupt sources
@@ -441,7 +441,7 @@ module sng_regs
 
   // Interrupt status, an event wins over its clear
   assign irq_clear = (reg_write && is_register(
-    reg_write_addr, REG_IRQ_STATUS
+      reg_write_addr, REG_IRQ_STATUS
   )) ? write_bits[IRQ_COUNT-1:0] : '0;
 
   always_ff @(posedge clk) begin
@@ -460,34 +460,34 @@ module sng_regs
   assign data_index = DATA_INDEX_W'((reg_write_addr - REG_TBL_DATA) >> 2);
 
   sng_table_window #(
-    .SHADOW_EN(SHADOW_EN)
+      .SHADOW_EN(SHADOW_EN)
   ) u_window (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .cmd_write     (cmd_write),
-    .data_write    (data_write),
-    .data_index    (data_index),
-    .write_data    (reg_write_data),
-    .write_strb    (reg_write_strb),
-    .cmd           (window_cmd),
-    .data          (window_data),
-    .busy          (window_busy),
-    .error         (window_error),
-    .ignored       (window_ignored),
-    .timeout       (window_timeout),
-    .done          (window_done),
-    .host_req_valid(host_req_valid),
-    .host_req      (host_req),
-    .host_req_ready(host_req_ready),
-    .host_rsp_valid(host_rsp_valid),
-    .host_rsp      (host_rsp),
-    .bg_req_valid  (basket_bg.req_valid),
-    .bg_req        (basket_bg.req),
-    .bg_bank       (basket_bg_bank),
-    .bg_req_ready  (basket_bg.req_ready),
-    .bg_rsp_valid  (basket_bg.rsp_valid),
-    .bg_rsp        (basket_bg.rsp)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .cmd_write     (cmd_write),
+      .data_write    (data_write),
+      .data_index    (data_index),
+      .write_data    (reg_write_data),
+      .write_strb    (reg_write_strb),
+      .cmd           (window_cmd),
+      .data          (window_data),
+      .busy          (window_busy),
+      .error         (window_error),
+      .ignored       (window_ignored),
+      .timeout       (window_timeout),
+      .done          (window_done),
+      .host_req_valid(host_req_valid),
+      .host_req      (host_req),
+      .host_req_ready(host_req_ready),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp      (host_rsp),
+      .bg_req_valid  (basket_bg.req_valid),
+      .bg_req        (basket_bg.req),
+      .bg_bank       (basket_bg_bank),
+      .bg_req_ready  (basket_bg.req_ready),
+      .bg_rsp_valid  (basket_bg.rsp_valid),
+      .bg_rsp        (basket_bg.rsp)
   );
 
   // Connect the unit ports

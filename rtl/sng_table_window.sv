@@ -4,42 +4,42 @@ module sng_table_window
   import sng_pkg::*;
   import sng_regs_pkg::*;
 #(
-  parameter bit SHADOW_EN = 1'b1
+    parameter bit SHADOW_EN = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic init_done,
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
 
-  // Register writes
-  input logic                              cmd_write,
-  input logic                              data_write,
-  input logic [$clog2(TBL_DATA_WORDS)-1:0] data_index,
-  input logic [            REG_DATA_W-1:0] write_data,
-  input logic [            REG_STRB_W-1:0] write_strb,
+    // Register writes
+    input logic                              cmd_write,
+    input logic                              data_write,
+    input logic [$clog2(TBL_DATA_WORDS)-1:0] data_index,
+    input logic [            REG_DATA_W-1:0] write_data,
+    input logic [            REG_STRB_W-1:0] write_strb,
 
-  // Register reads
-  output tbl_cmd_t                   cmd,
-  output logic     [HOST_DATA_W-1:0] data,
-  output logic                       busy,
-  output logic                       error,
-  output logic                       ignored,
-  output logic                       timeout,
-  output logic                       done,
+    // Register reads
+    output tbl_cmd_t                   cmd,
+    output logic     [HOST_DATA_W-1:0] data,
+    output logic                       busy,
+    output logic                       error,
+    output logic                       ignored,
+    output logic                       timeout,
+    output logic                       done,
 
-  // Unit table ports
-  output logic      [HOST_PORTS-1:0] host_req_valid,
-  output host_req_t                  host_req,
-  input  logic      [HOST_PORTS-1:0] host_req_ready,
-  input  logic      [HOST_PORTS-1:0] host_rsp_valid,
-  input  host_rsp_t [HOST_PORTS-1:0] host_rsp,
+    // Unit table ports
+    output logic      [HOST_PORTS-1:0] host_req_valid,
+    output host_req_t                  host_req,
+    input  logic      [HOST_PORTS-1:0] host_req_ready,
+    input  logic      [HOST_PORTS-1:0] host_rsp_valid,
+    input  host_rsp_t [HOST_PORTS-1:0] host_rsp,
 
-  // Bank background port
-  output logic                 bg_req_valid,
-  output bg_req_t              bg_req,
-  output logic    [BANK_W-1:0] bg_bank,
-  input  logic                 bg_req_ready,
-  input  logic                 bg_rsp_valid,
-  input  bg_rsp_t              bg_rsp
+    // Bank background port
+    output logic                 bg_req_valid,
+    output bg_req_t              bg_req,
+    output logic    [BANK_W-1:0] bg_bank,
+    input  logic                 bg_req_ready,
+    input  logic                 bg_rsp_valid,
+    input  bg_rsp_t              bg_rsp
 );
 
   localparam int unsigned BG_SETTLE_CYCLES = 8;
@@ -278,12 +278,12 @@ module sng_table_window
       && ((state == WINDOW_BG_RSP) || ((state == WINDOW_BG_REQ) && bg_req_ready));
   assign bg_bank = basket_bank(basket);
   assign bg_req = '{
-      op: (cmd.op == HOST_READ) ? BG_READ : BG_INIT,
-      row: basket_row(basket),
-      cash: data[INIT_CASH_LSB+:CASH_W],
-      bad_critical: data[INIT_BAD_CRITICAL_LSB+:CRIT_W],
-      rebuilding: data[INIT_REBUILDING]
-    };
+          op: (cmd.op == HOST_READ) ? BG_READ : BG_INIT,
+          row: basket_row(basket),
+          cash: data[INIT_CASH_LSB+:CASH_W],
+          bad_critical: data[INIT_BAD_CRITICAL_LSB+:CRIT_W],
+          rebuilding: data[INIT_REBUILDING]
+      };
 
   // Views of a basket row
   always_comb begin

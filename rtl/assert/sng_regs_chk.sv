@@ -4,30 +4,30 @@ module sng_regs_chk
   import sng_pkg::*;
   import sng_regs_pkg::*;
 (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic      [REG_ADDR_W-1:0] s_axil_awaddr,
-  input logic                       s_axil_awvalid,
-  input logic                       s_axil_awready,
-  input logic      [REG_DATA_W-1:0] s_axil_wdata,
-  input logic      [REG_STRB_W-1:0] s_axil_wstrb,
-  input logic                       s_axil_wvalid,
-  input logic                       s_axil_wready,
-  input logic      [           1:0] s_axil_bresp,
-  input logic                       s_axil_bvalid,
-  input logic                       s_axil_bready,
-  input logic      [REG_ADDR_W-1:0] s_axil_araddr,
-  input logic                       s_axil_arvalid,
-  input logic                       s_axil_arready,
-  input logic      [REG_DATA_W-1:0] s_axil_rdata,
-  input logic      [           1:0] s_axil_rresp,
-  input logic                       s_axil_rvalid,
-  input logic                       s_axil_rready,
-  input logic      [HOST_PORTS-1:0] host_req_valid,
-  input logic      [HOST_PORTS-1:0] host_req_ready,
-  input host_req_t                  host_req,
-  input logic                       window_timeout,
-  input logic                       init_done
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [REG_ADDR_W-1:0] s_axil_awaddr,
+    input logic                       s_axil_awvalid,
+    input logic                       s_axil_awready,
+    input logic      [REG_DATA_W-1:0] s_axil_wdata,
+    input logic      [REG_STRB_W-1:0] s_axil_wstrb,
+    input logic                       s_axil_wvalid,
+    input logic                       s_axil_wready,
+    input logic      [           1:0] s_axil_bresp,
+    input logic                       s_axil_bvalid,
+    input logic                       s_axil_bready,
+    input logic      [REG_ADDR_W-1:0] s_axil_araddr,
+    input logic                       s_axil_arvalid,
+    input logic                       s_axil_arready,
+    input logic      [REG_DATA_W-1:0] s_axil_rdata,
+    input logic      [           1:0] s_axil_rresp,
+    input logic                       s_axil_rvalid,
+    input logic                       s_axil_rready,
+    input logic      [HOST_PORTS-1:0] host_req_valid,
+    input logic      [HOST_PORTS-1:0] host_req_ready,
+    input host_req_t                  host_req,
+    input logic                       window_timeout,
+    input logic                       init_done
 );
 
   localparam int unsigned WRITE_RESPONSE_CYCLES = 2;
@@ -83,9 +83,9 @@ module sng_regs_chk
   assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
   a_w_held :
   assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
-    s_axil_wdata
+      s_axil_wdata
   ) && $stable(
-    s_axil_wstrb
+      s_axil_wstrb
   ));
   a_ar_held :
   assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
@@ -99,9 +99,9 @@ module sng_regs_chk
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_held :
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-    s_axil_rdata
+      s_axil_rdata
   ) && $stable(
-    s_axil_rresp
+      s_axil_rresp
   ));
 
   // One transaction at a time, each with one response
@@ -127,36 +127,36 @@ module sng_regs_chk
   assert property (|host_req_valid |-> init_done);
   a_unit_held :
   assert property (host_waiting |=> (|host_req_valid && $stable(
-    host_req_valid
+      host_req_valid
   ) && $stable(
-    host_req
+      host_req
   )) || window_timeout);
 
 endmodule
 
 bind sng_regs sng_regs_chk u_sng_regs_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .s_axil_awaddr (s_axil_awaddr),
-  .s_axil_awvalid(s_axil_awvalid),
-  .s_axil_awready(s_axil_awready),
-  .s_axil_wdata  (s_axil_wdata),
-  .s_axil_wstrb  (s_axil_wstrb),
-  .s_axil_wvalid (s_axil_wvalid),
-  .s_axil_wready (s_axil_wready),
-  .s_axil_bresp  (s_axil_bresp),
-  .s_axil_bvalid (s_axil_bvalid),
-  .s_axil_bready (s_axil_bready),
-  .s_axil_araddr (s_axil_araddr),
-  .s_axil_arvalid(s_axil_arvalid),
-  .s_axil_arready(s_axil_arready),
-  .s_axil_rdata  (s_axil_rdata),
-  .s_axil_rresp  (s_axil_rresp),
-  .s_axil_rvalid (s_axil_rvalid),
-  .s_axil_rready (s_axil_rready),
-  .host_req_valid(host_req_valid),
-  .host_req_ready(host_req_ready),
-  .host_req      (host_req),
-  .window_timeout(window_timeout),
-  .init_done     (init_done)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .host_req_valid(host_req_valid),
+    .host_req_ready(host_req_ready),
+    .host_req      (host_req),
+    .window_timeout(window_timeout),
+    .init_done     (init_done)
 );

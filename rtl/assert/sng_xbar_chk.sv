@@ -204,7 +204,9 @@ module sng_xbar_chk
     assert property (@(posedge clk) disable iff (!rst_n) held[i] <= CNT_W'(CAP));
     a_reserved :
     // The spare of each input is refilled in the cycles that follow reset
-    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n, 2) && held[i] == '0 |=> spare_valid[i]);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n, 2
+    ) && held[i] == '0 |=> spare_valid[i]);
     a_ready_is_spare :
     assert property (@(posedge clk) disable iff (!rst_n) in_ready[i] == spare_valid[i]);
     a_slots_total :
