@@ -34,7 +34,10 @@ synth_build = \
   { tail -n 30 $(3)/synth.log; exit 1; }
 synth_run = echo "synth: $(1), log in $(3)/synth.log"; $(call synth_build,$(1),$(2),$(3)); \
   python3 tools/synth_summary.py $(3)
-synth_unit = $(call synth_run,$(call unit_top,$(1)),$(SYNTH_UNIT_LIST) $(call unit_shell,$(1)),$(SYNTH_DIR)/$(1))
+synth_unit = $(call synth_run,$(call unit_top,$(1)),$(2) $(call unit_shell,$(1)),$(SYNTH_DIR)/$(1))
+
+# A unit laid out at a reduced size takes its parameters from its own file list in syn/units
+unit_layout_list = $(or $(wildcard syn/units/$(1).f),$(SYNTH_UNIT_LIST))
 
 # Layout of one unit in the stock flow, with the router in place of openroad. The flow clears variables it does
 # not know before each step, so the virtual clock of the port delays is aligned with the tree by a hook of every
@@ -45,7 +48,7 @@ pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(SYNTH_THREADS) $(PNR_HOOKS) finish > $(PNR_DIR)/$(1).log 2>&1 || \
   { tail -n 30 $(PNR_DIR)/$(1).log; exit 1; }; \
   python3 syn/pnr_summary.py $(PNR_DIR)/$(1)
-pnr_unit = { $(call synth_unit,$(1)) || echo "pnr: $(1) misses in synthesis"; } && ( $(call pnr_flow,$(1)) )
+pnr_unit = { $(call synth_unit,$(1),$(call unit_layout_list,$(1))) || echo "pnr: $(1) misses in synthesis"; } && ( $(call pnr_flow,$(1)) )
 
 # Equivalence of the routed netlist with the RTL. The checker refuses inputs in its working folder and paths
 # through links, so the inputs are copied one folder below a real folder. An x in the reference may take
@@ -75,7 +78,7 @@ synth:
 	@$(call synth_run,sng_top,rtl/sng_default.f,$(SYNTH_DIR)/sng_top)
 
 synth-unit:
-	@$(call synth_unit,$(UNIT))
+	@$(call synth_unit,$(UNIT),$(SYNTH_UNIT_LIST))
 
 pnr-unit:
 	@$(call pnr_unit,$(UNIT))
