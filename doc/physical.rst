@@ -3,7 +3,8 @@ Physical design
 
 Sunangelo-INAV is synthesized at the slow corner of ASAP7 and laid out in the stock OpenROAD flow at 320 MHz
 (3,125 ps). The whole design is far past 40,000 cells, so it is laid out unit by unit, every unit from the same
-settings (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). A unit passes when every net is
+settings (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The crossbar is still past 40,000
+cells on its own, so it is laid out at a reduced size (see Layout). A unit passes when every net is
 routed, the router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast
 (BC) corner, and the equivalence checker proves the routed netlist equal to the unit's RTL. The tools behind each
 step are listed in ``tools/README.rst``.
@@ -57,8 +58,12 @@ worst setup slack, the worst path, the cell count and the area. It fails on nega
 that is missing or cannot be read.
 
 The slack that decides is the synthesis estimate of the layout. It counts the buffers and sizes that the layout
-will add. The slack of the netlist as written is printed beside it, but it is no guide, because it times every
-high-fanout net unbuffered (a reset or an address net of 60 loads alone shows several nanoseconds).
+will add. The summary takes the lower of two figures: the worst path that the estimate lists for each module, and
+the result line of the run. Where a module is built once for all its copies, as in the full design, the result
+line also comes from a timing of the whole design with the longer wires of its larger die, and that timing can
+miss where every module meets on its own. The slack of the netlist as written is printed beside it, but it is no
+guide, because it times every high-fanout net unbuffered (a reset or an address net of 60 loads alone shows
+several nanoseconds).
 
 ``make synth-unit UNIT=sng_ingress_parser`` synthesizes one unit as the top, so that you can time it on its own.
 Its file list is ``rtl/sng_rtl.f`` unless you name another with ``SYNTH_UNIT_LIST``. A unit with stream or pulse
@@ -86,9 +91,16 @@ final DEF that have two or more connections and no routed wire.
    * - ``sng_fanout``
      - The pricing slice unit with the 32x33 multipliers and the membership lists, the largest that fits
    * - ``sng_xbar``
-     - The crossbar and iSLIP scheduler
+     - The crossbar and iSLIP scheduler, at a quarter of its side-buffer pool
    * - ``sng_accum_bank``
      - One accumulator bank, with its rows in register-file macros
+
+A unit that is laid out at a reduced size has a file list of its own in ``syn/units/`` (``UNIT.f``) that sets the
+parameters of its shell. ``make pnr-unit`` and ``make pnr`` synthesize the unit from that list, and
+``make synth-unit`` still builds it at full size. For the crossbar, ``syn/units/sng_xbar.f`` sets ``SHARED = 40`` and
+``CAP = 16`` (160 and 64 in the design). Its eight ports, the iSLIP scheduler, the output queues and the 257-bit
+updates stay at full size. Each input memory keeps 16 slots of 257 bits, which is over the 4,096-bit limit, so the
+layout holds the same 40 ``fakeregfile_64x64`` macros as the full crossbar.
 
 The settings are the same for every unit: both corners (``CORNERS = WC BC``, setup and hold timed at each), the
 four macros as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a core utilization of 25% and a placement density of
@@ -103,6 +115,31 @@ cycles after ``init_done``.
 Results
 -------
 
+Every figure below was measured on the current RTL, except where a row says otherwise. Synthesis of the full
+default build, by ``make synth`` at the slow corner (slack by the layout estimate):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Worst setup slack (ps)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst path
+   * - ``sng_top``
+     - -149.0
+     - 863,381
+     - 169,730
+     - 1,106,356
+     - ``g_lane[0].u_parser.s1_pos_q`` to the UDP checksum accumulator ``g_lane[0].u_parser.u_udp_csum.acc_q``
+
+The full design misses 320 MHz, so ``make synth`` fails. Every module meets the clock in the estimate of its own
+paths, and the miss comes from the timing of the whole design with the wires of its die. The failing path is the
+parser's UDP checksum accumulation from its frame position register. It is also the parser's worst path on its own
+(5.4 ps to spare below), so the accumulator update must be shortened in the RTL. The clock is not relaxed for
+it.
+
 Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the layout estimate):
 
 .. list-table::
@@ -114,35 +151,35 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - Area (um2)
      - Worst path
    * - ``sng_ingress_parser``
-     - 16.7
-     - 6,416
-     - 1,851
-     - ``s1_pos_q`` to the UDP checksum accumulator ``u_udp_csum.acc_q``
+     - 5.4
+     - 6,378
+     - 1,849
+     - ``s1_bytes_q`` to the UDP checksum accumulator ``u_udp_csum.acc_q``
    * - ``sng_symbol_lookup``
      - 496.1
      - 12,994
      - 28,213
      - ``u_update.cur_way_q`` to ``u_update.cur_bucket_q``
    * - ``sng_leg_state``
-     - 4.1
-     - 34,211
-     - 48,985
-     - ``s1_leg_q`` to ``s2_mem_write_q``
+     - 3.5
+     - 34,097
+     - 48,979
+     - ``s1_leg_q`` to ``s2_d_ask_q``
    * - ``sng_fanout``
-     - 38.1
-     - 34,525
-     - 115,579
-     - List macro row select ``u_list.g_macro.row_q`` to the partial product ``u_mul_ask.low_high_q``
+     - 8.5
+     - 33,943
+     - 115,526
+     - List macro row select ``u_list.g_macro.row_q`` to the partial product ``u_mul_bid.low_high_q``
    * - ``sng_accum_bank``
-     - 127.5
-     - 15,647
-     - 4,952
+     - 18.2
+     - 15,603
+     - 4,945
      - ``p1_op`` to ``p2``
    * - ``sng_resolver``
-     - 3.5
-     - 133,500
-     - 44,622
-     - Input ``ctl.slot_state`` to ``u_queue.ram_count`` of a trigger queue
+     - 2.8
+     - 133,688
+     - 44,648
+     - Input ``ctl.slot_state`` to ``held`` of a resolver lane
    * - ``sng_regs``
      - 20.9
      - 28,119
@@ -154,10 +191,15 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - 1,861
      - ``emit_q`` to ``low_bid_q``
    * - ``sng_xbar``
-     - not built
-     - 
-     - 
-     - ``out_q`` and the pool payload ``data_q`` are register arrays over the 4,096-bit memory limit
+     - 167.6
+     - 56,056
+     - 16,993
+     - Output queue read pointer ``out_rd_q`` to output ``upd_out_data``
+   * - ``sng_xbar`` at the layout size
+     - 493.8
+     - 39,333
+     - 14,779
+     - ``u_pool.count_q`` to the link pointers ``next_q`` of an input
 
 Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
 
@@ -172,56 +214,70 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - Router DRC violations
      - Equivalence
    * - ``sng_ingress_parser``
-     - 377.8
-     - 10.6
-     - 10,580 and 4
-     - 0 of 10,475
+     - 328.7
+     - 8.3
+     - 11,226 and 4
+     - 0 of 10,538
      - 0
      - proved
    * - ``sng_fanout``
-     - 56.0
-     - 6.0
-     - 123,040 and 40
-     - 0 of 83,910
+     - 55.7
+     - -108.2
+     - 124,184 and 40
+     - 0 of 88,418
      - 0
      - proved
-   * - ``sng_accum_bank``
+   * - ``sng_xbar`` at the layout size
+     - 711.3
+     - -150.8
+     - 83,545 and 40
+     - 0 of 81,054
+     - 0
+     - proved
+   * - ``sng_accum_bank``, best of three runs
      - 491.4 after global route
      - -9.0 after global route
      - 10 macros
      - not counted
      - 820
      - not run
-   * - ``sng_xbar``
-     - not laid out
-     - 
-     - 
-     - 
-     - 
-     - 
 
-The slacks are the worst over both corners (setup at WC, hold at BC). The cell counts include the tap cells and
-leave out the fill cells. The equivalence check of the parser and the fan-out engine lets an x of the reference
-take any value, because the reference holds one. The RAM wrappers read their macro rows at a registered row
-index that can pass the last row (one row in the parser's ``sng_ram_1r1w``, 20 rows in the fan-out engine's
-``sng_ram_1rw``), and the parser also assigns an x constant.
+The slacks are the worst over both corners. The cell counts include the tap cells and the hold buffers and leave
+out the fill cells. ``make gate-reset`` passes on the current fan-out netlist, with every control output known.
 
-The accumulator bank did not route. In both runs (core utilization 40% and 25%) the router left 820 and 905
-violations, nearly all on M4 in the 2 to 3 um channels between neighbouring register-file macros, whose signal
-pins sit on M4 next to their M4 power pins. The figures above are from the first run, which predates the
-alignment of the port clock with the tree, so its hold slack is not comparable with the others. A wider macro
-halo or a fixed macro placement with the pin edges facing the logic is needed before the bank can pass.
+The RAM wrappers now read zero from a row index past the last tile, so every row index selects a defined word.
+The reference of the fan-out engine holds no x since then, and its check was run again with no x of the reference
+free to take any value. The parser's reference still holds an x constant, so its check lets an x of the reference
+take any value, as does the crossbar's at the layout size. There each input memory is 16 deep on a 64-deep tile,
+and the one-read one-write wrapper passes address bits beyond the 4-bit address to the tile, which read as x.
+
+Hold is missed in two units, both on paths from input ports. In the crossbar the 2,056 data inputs drive the write
+data pins of the pool memories directly (``upd_in_data`` to ``u_pool.g_input[0].u_payload``). In the fan-out
+engine the worst path runs from ``host.req_valid`` to ``host_wait_q``. The port delays are timed against the
+earliest arrival of the clock at any register, and one latency serves both corners. Each such path therefore needs
+up to 200 ps of delay at the slow corner, and hold repair stopped at its limit on added buffers (11,609 in the
+crossbar, 19,772 in the fan-out engine). The fan-out engine met hold by 6.0 ps in its previous layout, on the RTL
+before the RAM wrapper change. A register between the crossbar inputs and the pool memories, or a port clock
+latency of its own for each corner, is needed before these two units can pass.
+
+The accumulator bank did not route in three runs. In the first two (core utilization 40% and 25%, macros placed
+by the macro placer) the router left 820 and 905 violations, nearly all on M4 at the pin edges of register-file
+macros that faced a neighbour 2 to 3 um away. The third run placed the ten macros in two rows of five on a
+180 um die, every one with its pin edge toward 26 um of open rows, and left 3,270 violations (2,982 on M4 and 216
+on M5) with 539.9 ps of setup and 1.2 ps of hold slack after global route. All but seven of them lie within
+0.07 um of the pin edge of a macro, on its M4 pins or on the M5 track above them, so the channel width is not the
+cause. The pins of ``fakeregfile_128x64``
+sit at a 0.144 um pitch on M4, and its M4 power straps begin 0.048 um from the pin edge. The ``fakeregfile_64x64``
+straps begin 0.096 um from that edge, and its pins routed without a violation in the parser and the crossbar.
+The third placement was not kept in ``syn/config.mk`` because it routed worse than the macro placer. The table
+keeps the first run, which predates the alignment of the port clock with the tree, so its hold slack is not
+comparable with the others.
 
 What was not run
 ----------------
 
-``make synth`` of the whole design has not been run, because the top level still lacks the A/B tracker, the
-frame controller and the crossbar in its file list.
+``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved
+with ``make eq-unit``.
 
-The crossbar is neither synthesized nor laid out. Its output queues ``out_q`` (6,144 bits) and the payload of its
-shared pool ``data_q`` (43,008 bits) are register arrays written at run-time indexes, which synthesis takes as
-memories over the 4,096-bit limit. With the limit raised only to measure it, the crossbar came to 603,939 cells
-(53,707 registers), far past what a layout unit can hold, so the pool payload has to move behind
-``sng_ram_1r1w`` before the crossbar can be laid out.
-
-The resolver (133,500 cells) is past 40,000 cells and is not laid out.
+The resolver (133,688 cells) is past 40,000 cells and is not laid out. The scrubber, the symbol lookup, the
+leg state, the register block and the NAV publisher are not laid out either.

@@ -2,7 +2,10 @@
 
 module sng_xbar_flat
   import sng_pkg::*;
-(
+#(
+    parameter int unsigned SHARED = 160,
+    parameter int unsigned CAP = 64
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic             [XBAR_PORTS-1:0] upd_in_valid,
@@ -39,7 +42,10 @@ module sng_xbar_flat
     assign upd_out[bank].ready = upd_out_ready[bank];
   end
 
-  sng_xbar u_xbar (
+  sng_xbar #(
+      .SHARED(SHARED),
+      .CAP   (CAP)
+  ) u_xbar (
       .clk    (clk),
       .rst_n  (rst_n),
       .upd_in (upd_in),
