@@ -32,10 +32,26 @@ def apply(row, work):
     return True
 
 
+def prove(row, work):
+    # Check the mutant against the original RTL with the row's equivalence script, run from the mutant's folder
+    script = Path(row["test"].partition(":")[2])
+    shutil.copytree(ROOT / "rtl", work / "original")
+    shutil.copytree(ROOT / script.parent, work / script.parent)
+    proc = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", "eqy", str(script)], cwd=work,
+                          capture_output=True, text=True)
+    out = proc.stdout + proc.stderr
+    (work / "run.log").write_text(out)
+    if proc.returncode == 0 and "DONE (PASS" in out:
+        return row, "killed (proved equivalent)", "killed"
+    return row, "not proved equivalent: " + (out.strip().splitlines() or ["no output"])[-1], "survived"
+
+
 def run(row):
     work = ROOT / "build" / "mutants" / row["id"]
     if not apply(row, work):
         return row, "line is gone since the draw", "broken"
+    if row["test"].startswith("eqy:"):
+        return prove(row, work)
     bench, _, test = row["test"].partition("::")
     env = dict(os.environ, SNG_RTL_DIR=str(work / "rtl"), SNG_BUILD_DIR=str(work / "build"))
     if test:
