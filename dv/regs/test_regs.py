@@ -715,6 +715,37 @@ async def test_window(dut):
 
 
 @cocotb.test()
+async def test_timeout_done(dut):
+    """A command that times out ends like any other: TABLE_DONE is raised and irq follows its enable."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    units.mute.add(PORT_NAMES.index("tracker"))
+    dut.bg_rsp_valid.value = 0
+    dut.bg_rsp_bits.value = 0
+    status_addr = regs.BY_NAME["IRQ_STATUS"].offset
+    await write(axil, regs.BY_NAME["IRQ_ENABLE"].offset, regs.IRQ["TABLE_DONE"])
+
+    # Time out on a silent unit and on a bank that takes the read and never answers
+    cases = [("unit", "INDIRECT", 0, 0), ("bank", "BASKET_INIT", regs.basket_row_addr(9, 2), 1)]
+    for label, table, addr, bank_ready in cases:
+        dut.bg_req_ready.value = bank_ready
+        await write(axil, status_addr, 0x3F)
+        assert await read(axil, status_addr) == (0, AxiResp.OKAY)
+        status = await command(axil, watchdog, table, regs.OP_READ, 0, addr)
+        assert status == regs.TBL_ERROR | regs.TBL_TIMEOUT, f"{label}: TBL_STATUS 0x{status:x}"
+        value, _ = await read(axil, status_addr)
+        assert value == regs.IRQ["TABLE_DONE"], f"{label}: IRQ_STATUS 0x{value:x} after the timeout"
+        assert int(dut.irq.value) == 1, f"{label}: irq low after the timeout"
+        dut._log.info("%s: timeout ends the command with TABLE_DONE", label)
+
+    await write(axil, status_addr, 0x3F)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 0, "irq stays high after clear"
+
+
+@cocotb.test()
 async def test_basket_rows(dut):
     """Basket init goes to bank basket mod 8, reads return the four views of the row."""
     await start(dut)
