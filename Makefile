@@ -50,6 +50,9 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) formal
+	$(MAKE) mutants
+	$(MAKE) coverage
 
 .PHONY: mutants
 mutants:

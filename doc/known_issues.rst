@@ -13,13 +13,15 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- Line and branch coverage (``make coverage``, target 90%) has not been measured over every bench together, and
-  it is not part of CI. The cover points of the test plan are not written yet.
-- The accumulator bank did not route in layout (router violations on M4 between the register-file macros). The
-  best figure and the attempts are in ``doc/physical.rst``.
-- The resolver is past 40,000 cells and has not been laid out, at full or reduced size.
-- ``make test-verilator`` runs the same benches under Verilator but is not part of CI, because it compiles every
-  bench again.
+- The full design misses 3,125 ps in synthesis by 149 ps (``make synth``), on the parser's UDP checksum accumulator.
+- In layout the crossbar (at reduced pool size) and the fan-out engine fail hold on paths from their input ports
+  (-150.8 ps and -108.2 ps, ``make pnr-unit``), where hold repair stopped at its buffer limit.
+- The accumulator bank did not route in three layout attempts (best run: 820 router violations on M4 at the
+  register-file macros' pin edges, ``make pnr-unit``).
+- The resolver, scrubber, symbol lookup, leg state, register block and NAV publisher have not been laid out.
+- The cover points of the test plan are not written yet, so ``make coverage`` checks lines and branches only.
+- The top-level hot-leg case with every basket firing is measured only in the long bench, outside CI, and only by
+  reading a basket row back (575 cycles including the read interval), because no port shows the end of a walk.
 
 Open design points
 ------------------
