@@ -17,6 +17,12 @@ module sng_parser_header
     input  logic        [       POS_W-1:0] beat_pos,
     input  logic        [BEAT_BYTES_W-1:0] beat_bytes,
     input  logic        [      AXIS_W-1:0] beat_data,
+    input  logic                           next_beat_valid,
+    input  logic                           next_beat_start,
+    input  logic                           next_beat_last,
+    input  logic        [       POS_W-5:0] next_beat_index,
+    input  logic        [BEAT_BYTES_W-1:0] next_beat_bytes,
+    input  logic        [      AXIS_W-1:0] next_beat_data,
     output beat_check_t                    check,
     output logic        [   HDR_OFF_W-3:0] payload_word,
     output logic        [  BEAT_WORDS-1:0] ip_words,
@@ -29,67 +35,83 @@ module sng_parser_header
   localparam logic [15:0] VID_MASK = 16'h0fff;
   localparam logic [15:0] FRAG_MASK = 16'h3fff;
 
-  logic                 vlan_tagged_q;
-  logic [          3:0] ihl_q;
-  logic [    LEN_W-1:0] total_len_q;
-  logic [    LEN_W-1:0] udp_len_q;
-  logic                 udp_len_known_q;
-  logic [    LEN_W-1:0] udp_csum_q;
-  logic                 header_seen_q;
-  logic [         15:0] udp_port_q;
-  logic [         15:0] max_frame_q;
-  logic [         15:0] frame_port;
-  logic [         15:0] frame_max;
+  logic                  vlan_tagged_q;
+  logic [           3:0] ihl_q;
+  logic [     LEN_W-1:0] total_len_q;
+  logic [     LEN_W-1:0] udp_len_q;
+  logic                  udp_len_known_q;
+  logic [     LEN_W-1:0] udp_csum_q;
+  logic                  header_seen_q;
+  logic [          15:0] udp_port_q;
+  logic [          15:0] max_frame_q;
+  logic [          15:0] frame_port;
+  logic [          15:0] frame_max;
 
-  logic [    POS_W-5:0] beat_index;
-  logic [HDR_OFF_W-1:0] type_at;
-  logic [HDR_OFF_W-1:0] tci_at;
-  logic [HDR_OFF_W-1:0] inner_at;
-  logic [HDR_OFF_W-1:0] ip_off;
-  logic [HDR_OFF_W-1:0] total_len_at;
-  logic [HDR_OFF_W-1:0] frag_at;
-  logic [HDR_OFF_W-1:0] proto_at;
-  logic [HDR_OFF_W-1:0] udp_off;
-  logic [HDR_OFF_W-1:0] port_at;
-  logic [HDR_OFF_W-1:0] udp_len_at;
-  logic [HDR_OFF_W-1:0] udp_csum_at;
-  logic [HDR_OFF_W-1:0] payload_offset;
+  logic [     POS_W-5:0] beat_index;
+  logic [ HDR_OFF_W-1:0] type_at;
+  logic [ HDR_OFF_W-1:0] tci_at;
+  logic [ HDR_OFF_W-1:0] inner_at;
+  logic [ HDR_OFF_W-1:0] ip_off;
+  logic [ HDR_OFF_W-1:0] total_len_at;
+  logic [ HDR_OFF_W-1:0] frag_at;
+  logic [ HDR_OFF_W-1:0] proto_at;
+  logic [ HDR_OFF_W-1:0] udp_off;
+  logic [ HDR_OFF_W-1:0] port_at;
+  logic [ HDR_OFF_W-1:0] udp_len_at;
+  logic [ HDR_OFF_W-1:0] udp_csum_at;
+  logic [ HDR_OFF_W-1:0] payload_offset;
 
-  logic [         15:0] outer_type;
-  logic                 type_here;
-  logic                 vlan_tagged;
-  logic                 ihl_here;
-  logic [          7:0] version_ihl;
-  logic [          3:0] ihl;
-  logic                 udp_len_here;
-  logic [    LEN_W-1:0] udp_len;
-  logic                 udp_len_known;
-  logic                 csum_here;
-  logic [    LEN_W-1:0] udp_csum;
-  logic                 header_done;
-  logic                 header_seen;
-  logic [    SUM_W-1:0] count_after;
-  logic [    SUM_W-1:0] datagram_end;
-  logic                 tci_here;
-  logic                 inner_here;
-  logic                 proto_here;
-  logic                 frag_here;
-  logic                 port_here;
-  logic [          7:0] proto;
-  logic [         15:0] port;
-  logic [         15:0] tci;
-  logic [         15:0] inner_type;
-  logic [         15:0] frag;
-  logic                 lane_off;
-  logic                 tag_missing;
-  logic                 vid_miss;
-  logic                 type_miss;
-  logic                 version_bad;
-  logic                 proto_miss;
-  logic                 fragment;
-  logic                 port_miss;
-  logic                 length_bad;
-  logic                 empty;
+  logic [          15:0] outer_type;
+  logic                  type_here;
+  logic                  vlan_tagged;
+  logic                  ihl_here;
+  logic [           7:0] version_ihl;
+  logic [           3:0] ihl;
+  logic                  udp_len_here;
+  logic [     LEN_W-1:0] udp_len;
+  logic                  udp_len_known;
+  logic                  csum_here;
+  logic [     LEN_W-1:0] udp_csum;
+  logic                  header_done;
+  logic                  header_seen;
+  logic [     SUM_W-1:0] count_after;
+  logic [     SUM_W-1:0] datagram_end;
+  logic                  tci_here;
+  logic                  inner_here;
+  logic                  proto_here;
+  logic                  frag_here;
+  logic                  port_here;
+  logic [           7:0] proto;
+  logic [          15:0] port;
+  logic [          15:0] tci;
+  logic [          15:0] inner_type;
+  logic [          15:0] frag;
+  logic                  lane_off;
+  logic                  tag_missing;
+  logic                  vid_miss;
+  logic                  type_miss;
+  logic                  version_bad;
+  logic                  proto_miss;
+  logic                  fragment;
+  logic                  port_miss;
+  logic                  length_bad;
+  logic                  empty;
+
+  logic                  vlan_tagged_after;
+  logic [           3:0] ihl_after;
+  logic [     LEN_W-1:0] udp_len_after;
+  logic                  udp_len_known_after;
+  logic [          15:0] next_outer_type;
+  logic                  next_vlan_tagged;
+  logic [ HDR_OFF_W-1:0] next_ip_off;
+  logic                  next_ihl_here;
+  logic [           3:0] next_ihl_field;
+  logic [           3:0] next_ihl;
+  logic [ HDR_OFF_W-1:0] next_udp_off;
+  logic                  next_udp_len_known;
+  logic [BEAT_WORDS-1:0] next_ip_words;
+  logic [BEAT_WORDS-1:0] next_udp_words;
+  logic [          16:0] next_udp_extra;
 
   // Hold the port filter and length limit for the whole frame
   assign frame_port = beat_start ? udp_port : udp_port_q;
@@ -218,19 +240,51 @@ module sng_parser_header
   assign check.truncated = beat_last && (!header_seen || count_after < datagram_end);
   assign check.udp_check = udp_csum != '0;
 
-  // Select the checksummed words of this beat
+  // Select the checksummed words a beat early. The checksum adders then start from registers, which keeps the
+  // accumulator within the clock period.
+  assign vlan_tagged_after = beat_valid ? vlan_tagged : vlan_tagged_q;
+  assign ihl_after = beat_valid ? ihl : ihl_q;
+  assign udp_len_after = beat_valid ? udp_len : udp_len_q;
+  assign udp_len_known_after = beat_valid ? udp_len_known || udp_len_here : udp_len_known_q;
+
+  // Locate the IPv4 and UDP headers on the next beat
+  assign next_outer_type = beat_word(next_beat_data, type_at[3:1]);
+  assign next_vlan_tagged = next_beat_start ? (next_outer_type == ETH_TYPE_VLAN) : vlan_tagged_after;
+  assign next_ip_off = next_vlan_tagged ? HDR_OFF_W'(ETH_HDR_BYTES + VLAN_TAG_BYTES) : HDR_OFF_W'(ETH_HDR_BYTES);
+  assign next_ihl_here = beat_holds(next_beat_index, next_beat_bytes, next_ip_off);
+  assign next_ihl_field = 4'(beat_byte(next_beat_data, next_ip_off[3:0]));
+  assign next_ihl = next_ihl_here ? next_ihl_field : ihl_after;
+  assign next_udp_off = next_ip_off + {2'b00, next_ihl, 2'b00};
+  assign next_udp_len_known = !next_beat_start && udp_len_known_after;
+
+  // Select the checksummed words of the next beat
   always_comb begin
     for (int unsigned w = 0; w < BEAT_WORDS; w++) begin
       logic [SUM_W-1:0] offset;
-      offset = {1'b0, beat_index, 3'(w), 1'b0};
-      ip_words[w] = beat_valid && offset >= SUM_W'(ip_off) && offset < SUM_W'(udp_off);
-      udp_words[w] = beat_valid
-          && ((offset >= SUM_W'(ip_off) + SUM_W'(IP_ADDR_OFF) && offset < SUM_W'(ip_off) + SUM_W'(IP_ADDR_END))
-          || (offset >= SUM_W'(udp_off) && (!udp_len_known || offset < SUM_W'(udp_off) + SUM_W'(udp_len_q))));
+      offset = {1'b0, next_beat_index, 3'(w), 1'b0};
+      next_ip_words[w] = next_beat_valid && offset >= SUM_W'(next_ip_off) && offset < SUM_W'(next_udp_off);
+      next_udp_words[w] = next_beat_valid
+          && ((offset >= SUM_W'(next_ip_off) + SUM_W'(IP_ADDR_OFF)
+          && offset < SUM_W'(next_ip_off) + SUM_W'(IP_ADDR_END))
+          || (offset >= SUM_W'(next_udp_off)
+          && (!next_udp_len_known || offset < SUM_W'(next_udp_off) + SUM_W'(udp_len_after))));
     end
   end
 
   // Add the pseudo-header protocol and length once, on the last beat
-  assign udp_extra = beat_last ? 17'(IP_PROTO_UDP) + 17'(udp_len_q) : 17'd0;
+  assign next_udp_extra = next_beat_valid && next_beat_last ? 17'(IP_PROTO_UDP) + 17'(udp_len_after) : 17'd0;
+
+  // Register the selection with the beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ip_words  <= '0;
+      udp_words <= '0;
+      udp_extra <= '0;
+    end else begin
+      ip_words  <= next_ip_words;
+      udp_words <= next_udp_words;
+      udp_extra <= next_udp_extra;
+    end
+  end
 
 endmodule
