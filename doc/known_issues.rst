@@ -13,7 +13,8 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The full design misses 3,125 ps in synthesis by 149 ps (``make synth``), on the parser's UDP checksum accumulator.
+- The full design meets 3,125 ps in synthesis with 1.0 ps to spare by the layout estimate (``make synth``). The
+  margin of the whole design in layout is not known, because the design is laid out unit by unit.
 - In layout the crossbar (at reduced pool size) and the fan-out engine fail hold on paths from their input ports
   (-150.8 ps and -108.2 ps, ``make pnr-unit``), where hold repair stopped at its buffer limit.
 - The accumulator bank did not route in three layout attempts (best run: 820 router violations on M4 at the

@@ -128,17 +128,16 @@ default build, by ``make synth`` at the slow corner (slack by the layout estimat
      - Area (um2)
      - Worst path
    * - ``sng_top``
-     - -149.0
-     - 863,381
-     - 169,730
-     - 1,106,356
-     - ``g_lane[0].u_parser.s1_pos_q`` to the UDP checksum accumulator ``g_lane[0].u_parser.u_udp_csum.acc_q``
+     - 1.0
+     - 867,752
+     - not reported
+     - 1,106,348
+     - In the fan-out engine's multiplier
 
-The full design misses 320 MHz, so ``make synth`` fails. Every module meets the clock in the estimate of its own
-paths, and the miss comes from the timing of the whole design with the wires of its die. The failing path is the
-parser's UDP checksum accumulation from its frame position register. It is also the parser's worst path on its own
-(5.4 ps to spare below), so the accumulator update must be shortened in the RTL. The clock is not relaxed for
-it.
+The full design meets 320 MHz. A first run missed by 149 ps from the parser's frame position register into its UDP
+checksum accumulator. The checksum word enables are now computed a beat early and registered beside the beat's
+data, so the accumulator adders start from flops. Note that synthesis spends spare time on area, so a slack
+close to zero in these tables does not mean that a path has no margin.
 
 Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the layout estimate):
 
@@ -151,10 +150,10 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - Area (um2)
      - Worst path
    * - ``sng_ingress_parser``
-     - 5.4
-     - 6,378
-     - 1,849
-     - ``s1_bytes_q`` to the UDP checksum accumulator ``u_udp_csum.acc_q``
+     - 5.8
+     - 6,250
+     - 1,842
+     - ``s1_start_q`` to the UDP word enables ``u_header.udp_words``
    * - ``sng_symbol_lookup``
      - 496.1
      - 12,994
