@@ -9,8 +9,7 @@ found, and one that the leg-pipeline model found later.
 
 The last column names the tests that cover each case, as ``bench::test`` for a testbench (``make test
 BENCHES=<bench>``), by task for the crossbar proof (``make formal``) and by file for the protocol models (``make
-model``). The top-level tests (``top``, ``top_long``) are still being brought up, so a row that only they cover is
-closed once they pass.
+model``). Every test named here passes, except where the known-issues list says otherwise.
 
 First review
 ------------
