@@ -761,34 +761,65 @@ between them. Triggers of one basket leave in the order of the evaluations that 
 Scrubber and weight swap
 ------------------------
 
-When ``CTRL.SCRUB_ENABLE`` is set, the scrubber checks the baskets in ascending order, 0 to 1,023, in repeated passes,
-leaving ``SCRUB_INTERVAL`` idle cycles between two baskets. For one basket it waits until everything in flight has
-drained, clears the basket's touched flag, reads the committed prices and counted-fresh flags of its legs from the
-slices, and recomputes every field from its own basket-major list and cash. The recompute uses the invariant above
-for NAV, counted-fresh for coverage and bad-critical, and the ETF entry's leg for the ETF fields. It then waits for a
-second drain and compares.
+When ``CTRL.SCRUB_ENABLE`` is set, the scrubber checks the baskets in ascending order, 0 to 1,023, in repeated rounds,
+leaving ``SCRUB_INTERVAL`` idle cycles between two checks. Each check is one pass over the basket's list in the
+scrubber's basket-major table of the basket's active weight set. A pass never waits for the basket to be quiet, so it
+finishes under any traffic.
 
-If the basket was touched meanwhile, has a non-zero slot mask, or one of its legs was in a speculation buffer, the
-check is abandoned (``RETRY``) and the basket is checked again on the next pass. A match counts ``PASS``. A mismatch is
-corrected, counts ``CORRECT`` and sets the scrub-correction interrupt. A correction enters the bank's update pipeline.
-Accumulated fields are corrected by the difference against the value read, and the ETF fields are written only if the
-basket is still untouched, so a correction never erases an update that arrived meanwhile.
+A pass over basket ``B`` runs as follows.
 
-Writing 1 to ``CTRL.SWAP_START`` starts the end-of-day weight swap. The swap takes the baskets in ascending order. For
-each it sets rebuilding, switches the basket to the other weight set, recomputes every field from the new set and that
-set's cash as above, corrects the row and clears rebuilding. If the correction had to write the ETF fields, the
-basket is checked once more before rebuilding clears, because an update that arrived meanwhile keeps the ETF write out.
-A rebuilding basket never fires. While a swap runs the fan-out engines walk both lists of each leg and keep the entries
-whose basket is on that list's set, and scrub passes pause. A basket whose recompute is spoiled by an update counts
-``RETRY`` and is retried at once. A rebuild counts neither ``PASS`` nor ``CORRECT`` and sets no scrub-correction
-interrupt. When every basket is done, ``SWAP`` counts, the swap-done interrupt is set and ``STATUS.SWAP_ACTIVE``
-clears. A ``SWAP_START`` written during a swap is ignored. A swap over 1,024 quiet baskets is estimated at about
-90,000 cycles.
+1. The pass opens in ``B``'s bank. From then on the bank keeps a capture row for ``B`` beside the basket's own row,
+   cleared at the open.
+2. The scrubber reads every leg of the list, in list order, from the slices. A read is an operation of the slice's leg
+   pipeline, ordered with the leg's records, and it returns the leg's newest bid, ask and counted-fresh flag, the
+   speculative values when the leg has an uncommitted change. It never waits for a speculation slot to resolve.
+3. Every change to ``B`` that a slice forms after it has read the changed leg in this pass is added to the capture row
+   as well as to the basket's row, in the same bank access. This covers ticks, undo walks and status-only walks alike.
+4. From the reads, the weights and the set's cash the scrubber recomputes NAV bid and ask by the invariant under
+   Accumulators, coverage and bad-critical from the counted-fresh flags, and the ETF fields from the list's ETF entry
+   (all four 0 when the list has none).
+5. After the last read the scrubber waits until every drain epoch that was not drained at that point has drained, so
+   that every change formed before its leg's read has reached the row.
+6. One check access then passes through the bank's update pipeline. It compares the row with the recomputed values
+   plus the capture row. The ETF fields are compared with the capture row's where a walk in the pass has written
+   them, and with the recomputed ones otherwise. A match counts ``PASS``. A mismatch writes the recomputed values plus
+   the capture row into the row, counts ``CORRECT`` and sets the scrub-correction interrupt.
+7. The pass closes once the check has been applied. Later changes reach the corrected row as usual.
 
-Any update to a basket during its recompute forces a retry. A large basket whose legs tick faster than one recompute
-takes can therefore never finish its check. A swap reaching such a basket stays on it, and the basket stays rebuilding
-with its triggers off, for as long as that traffic lasts. Scrubbing stays useful on quiet baskets, and you should
-start a swap only when the market is closed.
+A correction therefore never erases a change that arrived during the pass, and a basket that ticks during its pass is
+still checked. Slot masks, slot counts and arming are not changed by a scrub check.
+
+The scrubber needs each basket's list sorted by slice and then by local leg index, strictly ascending, so that each
+leg appears at most once. An entry out of that order, or with a local leg index of 2,560 or more, ends the pass
+without a check. It counts ``ORDER``, and the scrubber goes on with the next basket.
+
+The following table commands abort a pass of basket ``B`` when they are accepted while the pass is open, or are still
+in progress when it opens: a write to ``B``'s entries or ``B``'s word in the scrubber tables of the set being read, a
+write to a membership list row with an entry for ``B``, an initialization of ``B``'s row, and every leg configuration
+write, symbol insert or delete and indirection table write, because these can move a leg. An aborted pass counts
+``RETRY`` and changes nothing in the row, and the scrubber starts a new pass of the same basket at once.
+
+A read takes a free slot of its slice's leg pipeline, or a forced one after waiting 15 cycles, and needs no room in the
+walk queue. Reads of a pass go to one slice at a time, in list order. With traffic at the line rate of the performance
+targets a pass over an ``N``-entry list ends within ``2N + 2,048`` cycles of its open, drain barrier included.
+``SCRUB_STATUS`` shows the basket of the current or last pass, whether a pass is open and whether a swap is running.
+
+Writing 1 to ``CTRL.SWAP_START`` starts the end-of-day weight swap. A scrub pass that is open finishes first, and scrub
+passes then wait until the swap ends. The swap takes the baskets in ascending order. For each it sets rebuilding when
+the pass opens, then switches the basket to the other weight set, and runs one pass over the new set's list with that
+set's cash. Its check always writes the recomputed values plus the capture row and clears rebuilding. It also sets the
+basket's slot mask and slot counts. Slot ``s`` counts the legs of the new list whose read returned a speculative value
+of slot ``s``, plus the count changes that walks of the pass brought to the capture row, and its mask bit is set where
+that count is not 0 or the mask bit was already set. A later undo of that slot then brings the count back to 0, and the
+purity rule holds the basket's triggers while the slot is open. While a swap runs the fan-out engines walk both lists
+of each leg and keep the entries whose basket is on that list's set.
+
+A rebuild counts neither ``PASS`` nor ``CORRECT`` and sets no scrub-correction interrupt. A rebuild that is aborted
+counts ``RETRY`` and runs again on the new set. A new list out of order counts ``ORDER``, and the basket is left on
+the new set and rebuilding, so it never fires until you initialize its row. When every basket is done, ``SWAP``
+counts, the swap-done interrupt is set and ``STATUS.SWAP_ACTIVE`` clears. A ``SWAP_START`` written during a swap is
+ignored. A swap of every basket takes about one read per entry of the new set, 32,768 in all, plus one drain barrier
+per basket, whatever the traffic.
 
 In a build without shadow lists the swap, weight set 1 and its tables are not built. ``BUILD.SHADOW`` then reads 0,
 ``SWAP_START`` has no effect, and commands to ``LIST1`` and ``SCRUB_LIST1`` end with ``ERROR``.
@@ -918,6 +949,11 @@ Registers are 32 bits wide, at 4-byte offsets. Unlisted bits read 0 and ignore w
      - RW
      - 0
      - 15:0 cycles between two NAV messages
+   * - 0x0044
+     - ``SCRUB_STATUS``
+     - RO
+     - 0
+     - 9:0 ``BASKET`` of the current or last pass, 16 ``PASS_OPEN``, 17 ``SWAPPING``
    * - 0x0050
      - ``IRQ_STATUS``
      - W1C
@@ -1030,7 +1066,7 @@ event ``e`` of group instance ``i`` is at ``base + i * stride + 4 * e``.
    * - scrubber
      - 0x1380
      - 
-     - ``PASS``, ``CORRECT``, ``RETRY``, ``SWAP``
+     - ``PASS``, ``CORRECT``, ``RETRY``, ``SWAP``, ``ORDER``
 
 A sequencer event counts on the lane that the record came from. Addresses between the counters of a group return
 ``SLVERR``.
@@ -1291,13 +1327,13 @@ Basket rows
 
 A write initializes the basket in address bits 9:0 in its bank: NAV bid and ask are set to the cash, coverage and the
 ETF fields to 0, bad-critical to the given count and rebuilding to the given flag. The slot mask and slot counts are
-cleared and touched is set. The write does not evaluate the basket, so each side stays armed or disarmed as it was. Do
+cleared. The write does not evaluate the basket, so each side stays armed or disarmed as it was. Do
 it while the basket's legs hold no price, and give bad-critical as the number of critical entries of the basket, the ETF
 entry included.
 
 The request goes to bank ``basket mod 8`` through the bank's background port, which serves it in an idle cycle or
-after at most 64 cycles of waiting. The register block, the scrubber and the NAV publisher take turns at that port, so
-a request can also wait behind one request of each of the other two, up to about three times as long. This stays well
+after at most 64 cycles of waiting. The register block and the NAV publisher take turns at that port, so a request can
+also wait behind one request of the other, up to about twice as long. This stays well
 inside the table command timeout.
 
 .. list-table:: Write word
@@ -1314,7 +1350,7 @@ inside the table command timeout.
      - rebuilding
 
 A read returns one of four views of the row, chosen by address bits 11:10. The NAV values are held in carry-save form.
-The value is ``sum + carry`` modulo 2\ :sup:`80`. A read does not change the touched flag.
+The value is ``sum + carry`` modulo 2\ :sup:`80`.
 
 .. list-table:: Read views
    :header-rows: 1
@@ -1330,7 +1366,7 @@ The value is ``sum + carry`` modulo 2\ :sup:`80`. A read does not change the tou
      - 63:0 scaled ETF bid, 127:64 scaled ETF ask, 175:128 coverage, 191:176 bad-critical
    * - 3
      - 31:0 raw ETF bid, 63:32 raw ETF ask, 111:64 slot counts (slot ``s`` in bits ``64+6s+5:64+6s``), 119:112 slot
-       mask, 120 touched, 121 rebuilding
+       mask, 121 rebuilding
 
 A slot's count is meaningful only while its mask bit is set. A freed slot can leave a stale count behind, and the
 count restarts from 0 when the bit is next set.

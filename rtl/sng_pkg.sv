@@ -59,6 +59,7 @@ package sng_pkg;
   localparam int unsigned COV_DELTA_W = WEIGHT_W + 1;
   localparam int unsigned CRIT_W = 16;
   localparam int unsigned SLOT_CNT_W = 6;
+  localparam int unsigned PASS_W = 4;
   localparam int unsigned THRESH_W = 64;
   localparam int unsigned TIME_W = 16;
 
@@ -144,6 +145,12 @@ package sng_pkg;
     logic [TAG_W-1:0]   tag;
   } order_t;
 
+  // Scrub capture mark: the walk was formed after its leg was read by the open pass
+  typedef struct packed {
+    logic              valid;
+    logic [PASS_W-1:0] pass;
+  } mark_t;
+
   // Tracker to slice
   typedef struct packed {
     rec_body_t              body;
@@ -198,6 +205,7 @@ package sng_pkg;
     fresh_change_e             fresh;
     order_t                    order;
     logic                      slot_first;
+    mark_t                     mark;
   } walk_t;
 
   // Membership list entry and row
@@ -232,6 +240,7 @@ package sng_pkg;
     logic signed [1:0]             crit;
     order_t                        order;
     logic                          slot_first;
+    mark_t                         mark;
   } upd_t;
 
   // Bank to resolver, one per applied update
@@ -400,11 +409,9 @@ package sng_pkg;
   } acc_row_t;
 
   // Background port of a bank
-  typedef enum logic [1:0] {
-    BG_READ         = 2'd0,
-    BG_READ_UNTOUCH = 2'd1,
-    BG_INIT         = 2'd2,
-    BG_SET_REBUILD  = 2'd3
+  typedef enum logic {
+    BG_READ = 1'b0,
+    BG_INIT = 1'b1
   } bg_op_e;
 
   typedef struct packed {
@@ -418,31 +425,47 @@ package sng_pkg;
   typedef struct packed {
     acc_row_t         row;
     logic [SLOTS-1:0] slot_mask;
-    logic             touched;
     logic             rebuilding;
   } bg_rsp_t;
 
-  // Scrubber and swap correction, applied in the update pipeline
+  // Scrub pass commands to a bank, applied in its update pipeline
+  typedef enum logic [1:0] {
+    FIX_OPEN  = 2'd0,
+    FIX_CHECK = 2'd1,
+    FIX_ABORT = 2'd2
+  } fix_op_e;
+
+  // FIX_OPEN names the pass basket, clears the capture row and, for a swap, sets rebuilding.
+  // FIX_CHECK carries the recomputed row; the bank compares the row with it plus the capture row.
   typedef struct packed {
-    logic [BASKET_W-1:0]        basket;
-    logic [ACC_W-1:0]           d_nav_bid;
-    logic [ACC_W-1:0]           d_nav_ask;
-    logic [COV_W-1:0]           d_coverage;
-    logic [CRIT_W-1:0]          d_bad_critical;
-    logic                       etf_write;
-    logic signed [SCALED_W-1:0] etf_scaled_bid;
-    logic signed [SCALED_W-1:0] etf_scaled_ask;
-    logic signed [PRICE_W-1:0]  etf_raw_bid;
-    logic signed [PRICE_W-1:0]  etf_raw_ask;
-    logic                       rebuild_clear;
+    fix_op_e                          op;
+    logic [BASKET_W-1:0]              basket;
+    logic [PASS_W-1:0]                pass;
+    logic                             swap;
+    logic [ACC_W-1:0]                 nav_bid;
+    logic [ACC_W-1:0]                 nav_ask;
+    logic [COV_W-1:0]                 coverage;
+    logic signed [CRIT_W-1:0]         bad_critical;
+    logic signed [SCALED_W-1:0]       etf_scaled_bid;
+    logic signed [SCALED_W-1:0]       etf_scaled_ask;
+    logic signed [PRICE_W-1:0]        etf_raw_bid;
+    logic signed [PRICE_W-1:0]        etf_raw_ask;
+    logic [SLOTS-1:0][SLOT_CNT_W-1:0] slot_count;
   } fix_t;
 
-  // Committed leg read for the scrubber
+  // Bank answer, one per command once it has been applied
+  typedef struct packed {
+    fix_op_e op;
+    logic    mismatch;
+  } fix_done_t;
+
+  // Leg view returned by a scrub read: the newest values, speculative ones included
   typedef struct packed {
     logic signed [PRICE_W-1:0] bid;
     logic signed [PRICE_W-1:0] ask;
     logic                      counted_fresh;
     logic                      speculative;
+    logic [SLOT_W-1:0]         slot;
   } leg_view_t;
 
   // Event pulses, one counter each in the register block
@@ -503,6 +526,7 @@ package sng_pkg;
     EV_SCRUB_CORRECT,
     EV_SCRUB_RETRY,
     EV_SCRUB_SWAP,
+    EV_SCRUB_ORDER,
     EV_SCRUB_COUNT
   } scrub_event_e;
 

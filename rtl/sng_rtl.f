@@ -7,6 +7,8 @@ rtl/sng_host_if.sv
 rtl/sng_bg_if.sv
 rtl/sng_leg_read_if.sv
 rtl/sng_wset_if.sv
+rtl/sng_fix_if.sv
+rtl/sng_table_note_if.sv
 rtl/sng_ram_1rw.sv
 rtl/sng_ram_1r1w.sv
 rtl/sng_frame_ctl_pkg.sv

@@ -132,9 +132,11 @@ module sng_top
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sng_stream_if #(
-      .T(fix_t)
-  ) bank_fix[BANKS] (
+  sng_fix_if bank_fix[BANKS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sng_table_note_if table_note (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -207,10 +209,6 @@ module sng_top
       .rst_n(rst_n)
   );
   sng_bg_if regs_bank_bg[BANKS] (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sng_bg_if scrub_bg[BANKS] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -373,7 +371,6 @@ module sng_top
         .clk  (clk),
         .rst_n(rst_n),
         .regs (regs_bank_bg[bank]),
-        .scrub(scrub_bg[bank]),
         .nav  (nav_bg[bank]),
         .bank (bank_bg[bank])
     );
@@ -385,7 +382,7 @@ module sng_top
         .rst_n    (rst_n),
         .ctl      (ctl),
         .upd_in   (bank_upd[bank]),
-        .fix_in   (bank_fix[bank]),
+        .fix      (bank_fix[bank]),
         .bg       (bank_bg[bank]),
         .eval_out (bank_eval[bank]),
         .drain    (drain[DRAIN_BANK+bank]),
@@ -448,11 +445,11 @@ module sng_top
       .rst_n    (rst_n),
       .cfg      (cfg),
       .ctl      (ctl),
-      .bg       (scrub_bg),
-      .fix_out  (bank_fix),
+      .fix      (bank_fix),
       .leg      (leg_read),
       .wset     (wset),
       .host     (scrub_host),
+      .note     (table_note),
       .events   (scrub_events),
       .init_done(scrub_init_done)
   );
@@ -492,6 +489,7 @@ module sng_top
       .tracker_host  (tracker_host),
       .basket_bg     (regs_bg),
       .basket_bg_bank(regs_bg_bank),
+      .table_note    (table_note),
       .parse_events  (parse_events),
       .track_events  (track_events),
       .slice_events  (slice_events),
