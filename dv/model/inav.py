@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from .parser import FrameCheck, LaneFilter
 from .records import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, KNOWN_TYPES
-from .state import Tables, wrap_signed, SCALED_BITS
+from .state import ACC_BITS, Tables, wrap_signed, SCALED_BITS
 
 LANES = 4
 CHANNELS = 64
@@ -149,6 +149,32 @@ class InavModel:
 
     def sweep_done(self):
         self.gap_inhibit = False
+
+    # Scanner and scrubber
+    def mark_stale(self, key):
+        """The scanner found the leg past its limit; a fresh leg loses its freshness with a status walk."""
+        leg = self.tables.legs[key]
+        was_fresh = leg.fresh
+        leg.stale = True
+        if was_fresh:
+            self._apply_walk(leg, 0, 0, -1, None, key=key, status=True)
+
+    def rebuild(self, number, weight_set, cash):
+        """A swap's check: the basket moves to weight_set and its row is recomputed from the committed legs."""
+        basket = self.tables.baskets[number]
+        basket.weight_set = weight_set
+        basket.cash = cash
+        self.resync(number)
+        basket.rebuilding = False
+
+    def resync(self, number):
+        """Sets the running fields of one basket to the dot product, as a scrub correction does."""
+        basket = self.tables.baskets[number]
+        expected = self.tables.expected_basket(number)
+        basket.nav_bid = wrap_signed(expected["nav_bid"], ACC_BITS)
+        basket.nav_ask = wrap_signed(expected["nav_ask"], ACC_BITS)
+        for name in ("coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask"):
+            setattr(basket, name, expected[name])
 
     # Tracker
     def _run_tracker(self):

@@ -3,7 +3,8 @@
 import random
 from dataclasses import dataclass, field
 
-from model import BasketConfig, Basket, Entry, Leg, LegConfig, Record, Tables, slice_hash
+from model import BasketConfig, Basket, Entry, Leg, LegConfig, Record, ScrubTables, Tables, slice_hash
+from model import sorted_entries
 from model import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, FLAG_HALTED
 from model.parser import LaneFilter
 from wire import build
@@ -168,7 +169,9 @@ class Universe:
         if scrub:
             await self.load_scrubber(host)
 
-    async def load_scrubber(self, host):
+    def scrub_tables(self):
+        """Scrubber lists of both weight sets, each basket sorted by slice and local leg index."""
+        scrub = ScrubTables()
         for weight_set in (0, 1):
             index = 0
             for number, plan in sorted(self.baskets.items()):
@@ -176,15 +179,22 @@ class Universe:
                 if members is None:
                     continue
                 cash = plan.cash if weight_set == 0 else plan.cash1
-                entries = [(name, Entry(number, w, c, False)) for name, w, c in members]
+                pairs = [(self.instruments[name], Entry(number, w, c, False)) for name, w, c in members]
                 if plan.etf is not None:
                     cu = plan.cu if weight_set == 0 or plan.cu1 is None else plan.cu1
-                    entries.append((plan.etf, Entry(number, cu, True, True)))
-                await host.write_scrub_basket(weight_set, number, cash, index, len(entries))
-                for name, entry in entries:
-                    item = self.instruments[name]
-                    await host.write_scrub_entry(weight_set, index, item.slice, item.leg, entry)
-                    index += 1
+                    pairs.append((self.instruments[plan.etf], Entry(number, cu, True, True)))
+                entries = sorted_entries((item.slice, item.leg, entry) for item, entry in pairs)
+                index = scrub.load(weight_set, number, cash, entries, index)
+        return scrub
+
+    async def load_scrubber(self, host):
+        scrub = self.scrub_tables()
+        for weight_set in (0, 1):
+            for number, word in sorted(scrub.baskets[weight_set].items()):
+                await host.write_scrub_basket(weight_set, number, word.cash, word.first, word.count)
+                for index in range(word.first, word.first + word.count):
+                    entry = scrub.lists[weight_set][index]
+                    await host.write_scrub_entry(weight_set, index, entry.slice, entry.leg, entry)
 
     # Records
     def next_seq(self, venue, channel, consume=True):
