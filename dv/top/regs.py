@@ -34,7 +34,7 @@ COUNTERS = {
     "slice": (0x1200, 0x40, 4, ["LOOKUP_MISS", "INSERT_FAIL", "CHANNEL", "SUSPECT", "ZERO", "CROSSED", "BAND",
                                 "NO_REFERENCE", "KILLED", "STALE", "UNDO"]),
     "out": (0x1300, 0, 1, ["TRIGGER", "COMMIT", "KILL", "BLOCKED"]),
-    "scrub": (0x1380, 0, 1, ["PASS", "CORRECT", "RETRY", "SWAP"]),
+    "scrub": (0x1380, 0, 1, ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER"]),
 }
 
 SYMBOL, LEG_CONFIG, LEG_STATE, LIST0, LIST1, BASKET, BASKET_INIT = range(7)

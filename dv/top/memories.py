@@ -1,0 +1,78 @@
+# RAM models of the block, found by walking the hierarchy
+
+from dataclasses import dataclass
+
+RAM_MODULES = ("sng_ram_1rw", "sng_ram_1r1w")
+
+
+@dataclass
+class Ram:
+    path: str
+    handle: object
+    depth: int
+    width: int
+
+    def read(self, address):
+        value = self.handle.mem[address].value
+        return int(value) if value.is_resolvable else None
+
+    def write(self, address, word):
+        self.handle.mem[address].value = word & ((1 << self.width) - 1)
+
+
+def _parameter(handle, name):
+    try:
+        return int(getattr(handle, name).value)
+    except (AttributeError, ValueError, TypeError):
+        return None
+
+
+def _is_ram(handle):
+    try:
+        definition = handle._def_name
+    except AttributeError:
+        definition = None
+    if definition in RAM_MODULES:
+        return True
+    if definition is not None:
+        return False
+    try:
+        handle._id("mem", extended=False)
+        return _parameter(handle, "DEPTH") is not None
+    except (AttributeError, KeyError):
+        return False
+
+
+def find_rams(top):
+    """Every RAM wrapper below top, with its hierarchical path, depth and width."""
+    found = []
+
+    def visit(handle, path, depth):
+        if depth > 12:
+            return
+        for child in handle:
+            kind = type(child).__name__
+            if kind not in ("HierarchyObject", "HierarchyArrayObject"):
+                continue
+            name = f"{path}.{child._name}"
+            if kind == "HierarchyObject" and _is_ram(child):
+                ram_depth = _parameter(child, "DEPTH")
+                width = _parameter(child, "WIDTH")
+                if ram_depth and width:
+                    found.append(Ram(name, child, ram_depth, width))
+                continue
+            visit(child, name, depth + 1)
+
+    visit(top, top._name, 0)
+    return found
+
+
+def find_word(rams, address, predicate):
+    """RAMs whose word at address satisfies predicate."""
+    hits = []
+    for ram in rams:
+        if address < ram.depth:
+            word = ram.read(address)
+            if word is not None and predicate(word):
+                hits.append(ram)
+    return hits

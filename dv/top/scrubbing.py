@@ -1,0 +1,248 @@
+# Scrubber status, counters, table preload and row corruption for the scrub benches
+
+import random
+
+from cocotb.triggers import ClockCycles
+
+from env import cycle_now
+from memories import find_rams, find_word
+from regs import (BASKET, BASKET_CONFIG_WORD, BASKET_INIT, LEG_CONFIG, LEG_STATE, LIST0, LIST1, OP_INSERT, OP_READ, OP_WRITE, REGISTERS,
+                  SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, SYMBOL, TBL_BUSY, TBL_ERROR, LEG_CONFIG_WORD,
+                  SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD, TableError, counter_address, list_entry)
+from trig import pack
+
+SCRUB_STATUS = 0x0044
+STATUS_PASS_OPEN = 1 << 16
+STATUS_SWAPPING = 1 << 17
+SCRUB_EVENTS = ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER"]
+LEG_STATE_WRITE_ALL = 1 << 191
+SLOTS = 8
+SLOT_COUNT_BITS = 6
+
+
+def leg_state_word(bid, ask, reference, has_price=True, reference_valid=True, counted_fresh=True, halted=False,
+                   gap_stamp=0, update_time=0, last=0):
+    word = (bid & 0xFFFFFFFF) | ((ask & 0xFFFFFFFF) << 32) | ((last & 0xFFFFFFFF) << 64)
+    word |= (reference & 0xFFFFFFFF) << 96
+    word |= (update_time & 0xFFFF) << 128 | (gap_stamp & 0xFFFF) << 144
+    word |= int(has_price) << 160 | int(reference_valid) << 161 | int(halted) << 162 | int(counted_fresh) << 165
+    return word
+
+
+def leg_config_word(config, pointers):
+    (first0, count0), (first1, count1) = pointers
+    return pack({"venue": config.venue, "channel": config.channel, "band": config.band,
+                 "stale_limit": config.stale_limit, "first0": first0, "count0": count0,
+                 "first1": first1, "count1": count1}, LEG_CONFIG_WORD)
+
+
+def scrub_entry_word(entry):
+    return pack({"slice": entry.slice, "leg": entry.leg, "weight": entry.weight, "critical": int(entry.critical),
+                 "etf": int(entry.etf)}, SCRUB_ENTRY_WORD)
+
+
+def scrub_basket_word(cash, first, count):
+    return pack({"cash": cash, "first": first, "count": count}, SCRUB_BASKET_WORD)
+
+
+def list_row_word(first, second=None):
+    return list_entry(first) | ((list_entry(second) if second else 0) << 44)
+
+
+def decode_status(value):
+    return value & 0x3FF, bool(value & STATUS_PASS_OPEN), bool(value & STATUS_SWAPPING)
+
+
+async def read_status(host):
+    return decode_status(await host.read(SCRUB_STATUS))
+
+
+async def read_scrub_counters(host):
+    return {name: await host.read(counter_address("scrub", 0, name)) for name in SCRUB_EVENTS}
+
+
+async def read_slots(host, basket):
+    """View 3 of a basket row: slot counts, slot mask and the rebuilding flag."""
+    _, word = await host.table(BASKET_INIT, OP_READ, basket | (3 << 10))
+    counts = [(word >> (64 + SLOT_COUNT_BITS * slot)) & ((1 << SLOT_COUNT_BITS) - 1) for slot in range(SLOTS)]
+    return {"counts": counts, "mask": (word >> 112) & 0xFF, "rebuilding": (word >> 121) & 1}
+
+
+async def quick_insert(host, slice_index, instrument, leg):
+    """Symbol insert without reading the response word back, for bulk loading."""
+    word = instrument | (leg << 64)
+    for index in range(3):
+        chunk = (word >> (32 * index)) & 0xFFFFFFFF
+        if host.data_cache[index] != chunk:
+            await host.write(REGISTERS["TBL_DATA0"] + 4 * index, chunk)
+            host.data_cache[index] = chunk
+    await host.write("TBL_CMD", (SYMBOL << 16) | (OP_INSERT << 20) | (slice_index << 24))
+    host.table_ops += 1
+    for _ in range(host.poll_limit):
+        status = await host.read("TBL_STATUS")
+        if not status & TBL_BUSY:
+            break
+    host.data_cache = [None] * 6
+    if status & (TBL_BUSY | TBL_ERROR):
+        raise TableError(f"symbol insert of {instrument:#x} in slice {slice_index}: status {status:#x}")
+
+
+class StatusWatch:
+    """Polls SCRUB_STATUS in the background and keeps every change with the cycle it was seen."""
+
+    def __init__(self, host, period=8):
+        self.host = host
+        self.period = period
+        self.samples = []
+        self.running = False
+
+    async def run(self):
+        self.running = True
+        last = None
+        while self.running:
+            before = cycle_now()
+            value = decode_status(await self.host.read(SCRUB_STATUS))
+            if value != last:
+                self.samples.append((before, cycle_now()) + value)
+                last = value
+            if self.period:
+                await ClockCycles(self.host.dut.clk, self.period)
+
+    def stop(self):
+        self.running = False
+
+    def passes(self, basket):
+        """(opened no earlier than, closed no later than) of every pass of basket seen."""
+        windows = []
+        opened = None
+        previous_end = None
+        for asked, answered, number, is_open, _ in self.samples:
+            if opened is None and is_open and number == basket:
+                opened = previous_end if previous_end is not None else asked
+            elif opened is not None and (not is_open or number != basket):
+                windows.append((opened, answered))
+                opened = None
+            previous_end = answered
+        return windows
+
+    def latest(self):
+        return self.samples[-1] if self.samples else None
+
+
+class Preloader:
+    """Writes tables straight into their RAM models, where the host port is too slow.
+
+    Each table's RAM is found by writing one word through the table window and looking for it, so
+    the preload refuses to run when a RAM does not hold the word as the specification gives it.
+    """
+
+    def __init__(self, dut, host, log):
+        self.dut = dut
+        self.host = host
+        self.log = log
+        self.rams = find_rams(dut)
+        self.found = {}
+        self.rng = random.Random(99)
+        log(f"preload: {len(self.rams)} RAM models found")
+
+    async def locate(self, name, table, slice_index, address, word, width, command_address=None):
+        await self.host.table(table, OP_WRITE, address if command_address is None else command_address,
+                              slice_index, word)
+        await ClockCycles(self.dut.clk, 4)
+        stored = word & ((1 << width) - 1)
+        taken = {id(ram) for ram in self.found.values()}
+        hits = [ram for ram in find_word(self.rams, address, lambda value: value == stored)
+                if id(ram) not in taken and ram.width == width]
+        if len(hits) != 1:
+            raise AssertionError(f"preload: {name} word {stored:#x} at {address} found in {len(hits)} RAM models "
+                                 f"({[ram.path for ram in hits]}), so its layout is not the table word")
+        self.found[name] = hits[0]
+        hits[0].write(address, 0)
+        self.log(f"preload: {name} is {hits[0].path}")
+        return hits[0]
+
+    def sample(self, bits):
+        return self.rng.getrandbits(bits) | 1
+
+    async def locate_slice_tables(self, slice_index, shadow=True):
+        # Distinct words that start no walk: no list entries, no price, no flags
+        config = self.sample(96) & ~((1 << 11) - 1) & ~(((1 << 11) - 1) << 24) & ~(((1 << 16) - 1) << 48)
+        await self.locate(f"leg_config{slice_index}", LEG_CONFIG, slice_index, 2559, config, 103)
+        state = self.sample(160)
+        await self.locate(f"leg_state{slice_index}", LEG_STATE, slice_index, 2559, state | LEG_STATE_WRITE_ALL, 166)
+        await self.locate(f"list0_{slice_index}", LIST0, slice_index, 5119, self.sample(88), 88)
+        if shadow:
+            await self.locate(f"list1_{slice_index}", LIST1, slice_index, 5119, self.sample(88), 88)
+
+    async def locate_scrub_tables(self, shadow=True):
+        for weight_set in (0, 1) if shadow else (0,):
+            table = SCRUB_LIST1 if weight_set else SCRUB_LIST0
+            await self.locate(f"scrub_list{weight_set}", table, 0, 32767, self.sample(48), 48)
+            await self.locate(f"scrub_basket{weight_set}", SCRUB_BASKET, 0, 1023, self.sample(93), 93,
+                              command_address=1023 | (weight_set << 10))
+
+    async def locate_basket_configs(self):
+        """Basket configuration RAMs, one per bank, each found at the row of the bank's last basket."""
+        for bank in range(8):
+            basket = 1016 + bank
+            await self.locate(f"basket_config{bank}", BASKET, 0, basket // 8, self.sample(177), 177,
+                              command_address=basket)
+
+    def write_basket_config(self, basket, config):
+        word = pack({"enable": int(config.enable), "buy_threshold": config.buy_threshold,
+                     "sell_threshold": config.sell_threshold,
+                     "coverage_threshold": config.coverage_threshold}, BASKET_CONFIG_WORD)
+        self.write(f"basket_config{basket % 8}", basket // 8, word)
+
+    def write(self, name, address, word):
+        self.found[name].write(address, word)
+
+    def read(self, name, address):
+        return self.found[name].read(address)
+
+
+def find_nav_field(rams, basket, sum_bits):
+    """The RAM model and bit offset that hold a basket's NAV bid sum, found by its value."""
+    if sum_bits == 0:
+        raise AssertionError(f"basket {basket}: a zero NAV bid sum cannot be located")
+    row = basket // 8
+    hits = []
+    for ram in rams:
+        if ram.depth < 128 or ram.width < 160:
+            continue
+        word = ram.read(row)
+        if word is None:
+            continue
+        for offset in range(0, ram.width - 79):
+            if (word >> offset) & ((1 << 80) - 1) == sum_bits:
+                hits.append((ram, offset))
+    if len(hits) != 1:
+        raise AssertionError(f"the NAV bid sum of basket {basket} ({sum_bits:#x}) is in {len(hits)} RAM model "
+                             f"words, expected exactly one")
+    return hits[0]
+
+
+class FastHost:
+    """The host port, except that list rows and scrubber tables go straight into their RAM models."""
+
+    def __init__(self, host, preloader):
+        self.host = host
+        self.preloader = preloader
+
+    def __getattr__(self, name):
+        return getattr(self.host, name)
+
+    async def write_list_row(self, slice_index, weight_set, row, first, second=None):
+        self.preloader.write(f"list{weight_set}_{slice_index}", row, list_row_word(first, second))
+
+    async def write_scrub_entry(self, weight_set, index, slice_index, leg, entry):
+        self.preloader.write(f"scrub_list{weight_set}", index, scrub_entry_word(entry))
+
+    async def write_scrub_basket(self, weight_set, basket, cash, first, count):
+        self.preloader.write(f"scrub_basket{weight_set}", basket, scrub_basket_word(cash, first, count))
+
+    async def write_basket_config(self, basket, config):
+        if "basket_config0" in self.preloader.found:
+            self.preloader.write_basket_config(basket, config)
+        else:
+            await self.host.write_basket_config(basket, config)
