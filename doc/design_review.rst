@@ -184,3 +184,40 @@ Second review
      - A basket counts a leg once per slot. The first walk of a speculation entry and its undo carry a flag, and only
        flagged updates change the per-slot count.
      - slice::test_chain_within_frame, bank::test_slot_counts, model ``leg_pipeline.m``
+
+Third review
+------------
+
+A third pass covered the scrub pass, the single-copy symbol table and the crossbar pool cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R14
+     - Leg L is only in basket B's new weight set. Frame F1 holds L at a speculative price under slot s, and the
+       swap of B reads that price and writes it into the row while B's slot mask does not show slot s. A committed
+       tick of another leg then fires B on the speculative price, F1 is killed, and the trigger commits. In a
+       variant, the undo of L reaches B with no count for slot s and drives the count to -1.
+     - high
+     - A scrub read returns the slot of a buffered value. The swap's check sets the slot mask and the per-slot
+       counts from those reads plus the count changes that walks brought to the capture row during the pass.
+     - top_scrub::SwapSpeculativeLegTest
+   * - R15
+     - A per-bank cap in the crossbar pool cut saturated throughput and protected nothing. With a cap of 20 the
+       saturated uniform figure fell to 88.6 percent, and a blocked bank stalls every engine within a few entries
+       anyway, because walks leave in list order.
+     - medium
+     - The per-bank cap was dropped, and the specification states that a blocked bank stalls every engine.
+     - xbar::test_saturated_uniform
+   * - R16
+     - A host insert in the first cycles after reset could be wiped by the init sweep. An insert at cycle 2 writes
+       row 700, the sweep clears that row at cycle 700, and every record of the key then misses.
+     - medium
+     - Table commands report busy, and are ignored, until every init sweep has ended.
+     - top_scrub::TableCommandAtResetTest

@@ -12,6 +12,7 @@ from scrubbing import (FastHost, Preloader, StatusWatch, find_nav_field, read_sc
 from steps import P, Steps
 
 NEVER = 1 << 62
+CORRUPT_BIT = 79
 ACC_BITS = 80
 
 
@@ -120,8 +121,11 @@ class ScrubTest(TopTest, Steps):
                 items.append(self.item(lane, u.frame(lane, records, faults), idle_after=idle))
         return await self.send(items, wait=False)
 
-    async def corrupt_nav(self, basket, bit=70, attempts=6):
-        """Flips a high NAV bid bit in the basket's row and reads it back until the flip has held."""
+    async def corrupt_nav(self, basket, bit=CORRUPT_BIT, attempts=6):
+        """Flips a high NAV bid bit in the basket's row and reads it back until the flip has held.
+
+        The sign bit is flipped, so the buy condition turns false and the corruption fires nothing.
+        """
         host = self.env.host
         for attempt in range(attempts):
             ram, offset = self.nav_field[basket]

@@ -13,7 +13,7 @@ from model.state import Entry
 from regs import (CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, INDIRECT, IRQ_SCRUB_CORRECT, IRQ_SWAP_DONE, OP_READ,
                   OP_WRITE, REGISTERS, STATUS_INIT_DONE, STATUS_SWAP_ACTIVE, TBL_BUSY, TBL_IGNORED, counter_address)
 from scenario import Universe
-from scrubbase import NEVER, ScrubTest, counter, pass_universe, signed80
+from scrubbase import CORRUPT_BIT, NEVER, ScrubTest, counter, pass_universe, signed80
 from scrubbing import (Preloader, leg_config_word, leg_state_word, list_row_word, quick_insert,
                        read_slots, read_status, scrub_basket_word, scrub_entry_word)
 from steps import P
@@ -445,9 +445,9 @@ class OutOfOrderListTest(ScrubTest):
         assert counts["ORDER"] == 2, f"two baskets out of order: {counts}"
         assert counts["CORRECT"] == 0 and counts["PASS"] >= 4, f"scrub counters {counts}"
         nav = signed80(await host.read_nav_bid(1))
-        assert abs(nav) >= 1 << 69, f"basket 1 was corrected although its list is out of order ({nav:#x})"
+        assert abs(nav) >= 1 << (CORRUPT_BIT - 1), f"basket 1 was corrected although its list is out of order ({nav:#x})"
         ram, offset = self.nav_field[1]
-        ram.write(0, ram.read(0) ^ (1 << (offset + 70)))
+        ram.write(0, ram.read(0) ^ (1 << (offset + CORRUPT_BIT)))
         status = await host.read("IRQ_STATUS")
         assert not status & IRQ_SCRUB_CORRECT, f"IRQ_STATUS {status:#x} shows a correction"
         self.baskets_to_check = list(range(6))
