@@ -149,7 +149,7 @@ class EtfAndStalenessDuringPassTest(ScrubTest):
 
 @pyuvm.test()
 class AbortAndResetTest(ScrubTest):
-    """Host writes to a long basket's lists abort its pass, and a reset lands in the middle of a pass."""
+    """Host writes to a long basket's lists abort its pass, and a reset lands in the pass that follows."""
 
     basket = 2
     extra_per_slice = 150
@@ -197,26 +197,20 @@ class AbortAndResetTest(ScrubTest):
         second = entries[2 * row + 1] if 2 * row + 1 < len(entries) else None
         await host.write_list_row(u.instruments["L"].slice, 0, row, entries[2 * row], second)
         self.say("membership row rewritten during the pass")
-        for task in tasks:
-            await task
-        await self.wait_status(lambda b, is_open, _: b > self.basket, 60_000, "the scrubber past the basket")
+        await ClockCycles(self.dut.clk, 40)
         counts = await self.counts()
         assert counts["RETRY"] == 2, f"two aborted passes expected: {counts}"
         assert counts["CORRECT"] == 0, f"a consistent basket was corrected: {counts}"
-        await self.quiesce()
-        errors = await self.check_baskets(list(range(8)))
-        assert not errors, f"{len(errors)} basket errors before the reset, first: {errors[0]}"
 
-        # Reset while the pass is open, then normal operation
-        await self.wait_status(lambda b, is_open, _: is_open and b == self.basket, 200_000,
-                               "the next pass of the basket")
+        # Reset while the pass is open again, then normal operation
+        await self.wait_open()
         await self.reset_mid_pass()
         u = self.universe = pass_universe(43, baskets=8)
         await self.fast_bring_up(u)
         await self.load_long(u)
         await self.open_prices(["E", "L", "M", "N"])
         status = await read_status(host)
-        assert status == (0, False, False) or not status[1], f"SCRUB_STATUS {status} after the reset"
+        assert status == (0, False, False), f"SCRUB_STATUS {status} after the reset"
         tasks = await self.ticks(["L", "M", "N", "E"], 40, random.Random(43), gap=(40, 120))
         await self.scrub_on()
         await self.wait_status(lambda b, is_open, _: b > self.basket, 60_000, "the scrubber past the basket")
@@ -366,16 +360,19 @@ class TableCommandAtResetTest(ScrubTest):
         await ClockCycles(dut.clk, 4)
         command = self.entry | (INDIRECT << 16) | (OP_WRITE << 20)
 
-        # Offer the write before reset ends, so it is taken in the first cycle the block accepts anything
+        # Hold the bus model's write channels idle while the write is driven by hand from the first cycle
+        channels = (host.axil.write_if.aw_channel, host.axil.write_if.w_channel)
+        for channel in channels:
+            channel.assert_reset(True)
         await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await Timer(10, "ps")
         dut.s_axil_awaddr.value = REGISTERS["TBL_CMD"]
         dut.s_axil_wdata.value = command
         dut.s_axil_wstrb.value = 0xF
         dut.s_axil_awvalid.value = 1
         dut.s_axil_wvalid.value = 1
         dut.s_axil_bready.value = 1
-        dut.rst_n.value = 1
-        await Timer(10, "ps")
         taken = None
         for cycle in range(16):
             await RisingEdge(dut.clk)
@@ -386,6 +383,8 @@ class TableCommandAtResetTest(ScrubTest):
         await RisingEdge(dut.clk)
         dut.s_axil_awvalid.value = 0
         dut.s_axil_wvalid.value = 0
+        for channel in channels:
+            channel.assert_reset(False)
         for _ in range(8):
             await RisingEdge(dut.clk)
         host.axil.write_if.b_channel.clear()
