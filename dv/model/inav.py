@@ -156,6 +156,7 @@ class InavModel:
         leg = self.tables.legs[key]
         was_fresh = leg.fresh
         leg.stale = True
+        self.counters.add(("slice", key[0], "STALE"))
         if was_fresh:
             self._apply_walk(leg, 0, 0, -1, None, key=key, status=True)
 

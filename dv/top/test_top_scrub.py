@@ -63,10 +63,10 @@ class ScrubCorrectionTest(ScrubTest):
 class KillUndoAcrossReadTest(ScrubTest):
     """Killed A copies on a leg of every basket, launched at swept offsets from the pass openings."""
 
-    offsets = (0, 6, 13, 21, 30, 41, 55, 72)
+    offsets = tuple(range(0, 96, 6))
 
     async def scenario(self):
-        u = self.universe = pass_universe(33, baskets=128)
+        u = self.universe = pass_universe(33, baskets=192)
         await self.fast_bring_up(u)
         await self.open_prices(["E", "L", "M", "N"])
         await self.scrub_on()
@@ -74,7 +74,7 @@ class KillUndoAcrossReadTest(ScrubTest):
         for offset in self.offsets:
             # Wait for a new pass of a basket that holds the leg, then launch at the offset
             first, _, _ = await read_status(host)
-            status = await self.wait_status(lambda b, is_open, _: is_open and b != first and b < 120,
+            status = await self.wait_status(lambda b, is_open, _: is_open and b != first and b < 180,
                                             60_000, "a pass of a basket on the leg")
             await ClockCycles(self.dut.clk, offset)
             records = [u.quote("L", P + 3 * offset, P + 3 * offset + 90)] + [u.heartbeat(0, 5) for _ in range(12)]
@@ -94,7 +94,7 @@ class KillUndoAcrossReadTest(ScrubTest):
         counts = await self.counts()
         assert counts["CORRECT"] == 0, f"a consistent basket was corrected: {counts}"
         assert counts["PASS"] > 0, f"no pass counted: {counts}"
-        self.baskets_to_check = list(range(0, 128, 5))
+        self.baskets_to_check = list(range(0, 192, 7))
 
 
 @pyuvm.test()
@@ -105,6 +105,7 @@ class EtfAndStalenessDuringPassTest(ScrubTest):
     idle_budget = 60_000
     prescale = 63
     limit = 3
+    etf_quotes = 6
 
     async def scenario(self):
         u = self.universe = pass_universe(35, baskets=1024)
@@ -120,14 +121,16 @@ class EtfAndStalenessDuringPassTest(ScrubTest):
         rng = random.Random(35)
 
         # ETF quotes land in passes while the leg waits for the scanner
-        stale = counter_address("slice", item.slice, "STALE")
-        start = cycle_now()
-        seen = 0
-        while cycle_now() - start < 48_000 and not seen:
+        for _ in range(self.etf_quotes):
             mid = P + rng.randint(-3000, 3000)
             status = await read_status(host)
-            await self.frame([u.quote("E", mid, mid + 50)], lanes=(0, 1), settle=2000)
+            await self.frame([u.quote("E", mid, mid + 50)], lanes=(0, 1), settle=1500)
             self.say(f"ETF quote {mid} during the pass of basket {status[0]}")
+        stale = counter_address("slice", item.slice, "STALE")
+        start = cycle_now()
+        seen = await host.read(stale)
+        while cycle_now() - start < 48_000 and not seen:
+            await ClockCycles(self.dut.clk, 500)
             seen = await host.read(stale)
             self.watchdog.progress()
         assert seen == 1, f"the scanner did not find leg L stale ({seen}) within {cycle_now() - start} cycles"
