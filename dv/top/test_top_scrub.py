@@ -463,6 +463,7 @@ class LargestListSwapTest(ScrubTest):
     cycle_budget = 900_000
     idle_budget = 60_000
     ticking_per_slice = 24
+    late = []
 
     def build(self):
         u = Universe(seed=51)
@@ -560,21 +561,39 @@ class LargestListSwapTest(ScrubTest):
         await ClockCycles(self.dut.clk, 300)
         watch = self.watch(period=4)
         await ClockCycles(self.dut.clk, 40)
+        start = cycle_now()
         await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SWAP_START)
         self.model.rebuild(self.basket, 1, plan.cash1)
-        await self.wait_status(lambda b, is_open, _: b != self.basket, 200_000, "the end of the large pass")
+        seen = False
+        while cycle_now() - start < 300_000:
+            active = bool(await host.read("STATUS") & STATUS_SWAP_ACTIVE)
+            seen = seen or active
+            if seen and not active:
+                break
+            await ClockCycles(self.dut.clk, 256)
+            self.watchdog.progress()
         watch.stop()
+        self.say(f"swap of every basket took {cycle_now() - start} cycles")
+        assert seen and not active, "the swap did not finish"
+
+        # The pass window comes from the status samples, so a late pass still reaches the basket checks
+        self.late = []
         windows = watch.passes(self.basket)
-        assert windows, "the pass of the large basket was never seen open"
-        opened, closed = windows[0]
-        took = closed - opened
         bound = pass_bound(LARGEST)
-        self.say(f"MEASURED swap pass over {LARGEST} entries under line-rate ticks: {took} cycles from open to close "
-                 f"(bound {bound})")
-        assert took <= bound, f"the pass took {took} cycles, bound {bound}"
-        await self.wait_status(lambda b, is_open, swapping: not swapping, 400_000, "the end of the swap")
+        if not windows:
+            self.late.append("the pass of the large basket was never seen open in SCRUB_STATUS")
+        else:
+            opened, closed = windows[0]
+            took = closed - opened
+            self.say(f"MEASURED swap pass over {LARGEST} entries under line-rate ticks: {took} cycles from open to "
+                     f"close (bound {bound})")
+            if took > bound:
+                self.late.append(f"the pass took {took} cycles, bound {bound}")
         await self.quiesce()
         self.full_rate()
         counts = await self.counts()
         assert counts["SWAP"] == 1 and counts["ORDER"] == 0, f"scrub counters {counts}"
         self.baskets_to_check = [self.basket, 1, 1023]
+
+    async def final_checks(self):
+        return self.late + await super().final_checks()
