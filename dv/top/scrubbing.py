@@ -6,9 +6,9 @@ from cocotb.triggers import ClockCycles
 
 from env import cycle_now
 from memories import find_rams, find_word
-from regs import (BASKET, BASKET_CONFIG_WORD, BASKET_INIT, LEG_CONFIG, LEG_STATE, LIST0, LIST1, OP_INSERT, OP_READ, OP_WRITE, REGISTERS,
-                  SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, SYMBOL, TBL_BUSY, TBL_ERROR, LEG_CONFIG_WORD,
-                  SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD, TableError, counter_address, list_entry)
+from regs import (BASKET, BASKET_CONFIG_WORD, BASKET_INIT, LEG_CONFIG, LEG_CONFIG_WORD, LEG_STATE, LIST0, LIST1,
+                  OP_INSERT, OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD,
+                  SCRUB_LIST0, SCRUB_LIST1, SYMBOL, TBL_BUSY, TBL_ERROR, TableError, counter_address, list_entry)
 from trig import pack
 
 SCRUB_STATUS = 0x0044

@@ -109,14 +109,20 @@ class EtfAndStalenessDuringPassTest(ScrubTest):
 
     async def scenario(self):
         u = self.universe = pass_universe(35, baskets=1024)
-        tables = u.build_tables()
-        item = u.instruments["L"]
-        key = (item.slice, item.leg)
-        tables.legs[key].config.stale_limit = self.limit
         await self.fast_bring_up(u)
         host = self.env.host
-        await host.write("TIME_PRESCALE", self.prescale)
         await self.open_prices(["E", "M", "N", "L"])
+
+        # The limit goes on only now, so the leg cannot go stale before it has a price
+        item = u.instruments["L"]
+        key = (item.slice, item.leg)
+        config = self.model.tables.legs[key].config
+        config.stale_limit = self.limit
+        pointers = ((0, len(u.lists[0]["L"])), (0, len(u.lists[1]["L"])))
+        await host.write("TIME_PRESCALE", self.prescale)
+        await host.write_leg_config(item.slice, item.leg, config, pointers)
+        stale = counter_address("slice", item.slice, "STALE")
+        await host.write(stale, 0)
         await self.scrub_on()
         rng = random.Random(35)
 
@@ -126,7 +132,6 @@ class EtfAndStalenessDuringPassTest(ScrubTest):
             status = await read_status(host)
             await self.frame([u.quote("E", mid, mid + 50)], lanes=(0, 1), settle=1500)
             self.say(f"ETF quote {mid} during the pass of basket {status[0]}")
-        stale = counter_address("slice", item.slice, "STALE")
         start = cycle_now()
         seen = await host.read(stale)
         while cycle_now() - start < 48_000 and not seen:
@@ -447,7 +452,7 @@ class OutOfOrderListTest(ScrubTest):
         assert counts["ORDER"] == 2, f"two baskets out of order: {counts}"
         assert counts["CORRECT"] == 0 and counts["PASS"] >= 4, f"scrub counters {counts}"
         nav = signed80(await host.read_nav_bid(1))
-        assert abs(nav) >= 1 << (CORRUPT_BIT - 1), f"basket 1 was corrected although its list is out of order ({nav:#x})"
+        assert abs(nav) >= 1 << (CORRUPT_BIT - 1), f"basket 1 was corrected although out of order ({nav:#x})"
         ram, offset = self.nav_field[1]
         ram.write(0, ram.read(0) ^ (1 << (offset + CORRUPT_BIT)))
         status = await host.read("IRQ_STATUS")
