@@ -21,8 +21,11 @@ def signed80(value):
     return value - (1 << ACC_BITS) if value >> (ACC_BITS - 1) else value
 
 
-def pass_universe(seed, baskets=128, shadow=False):
-    """Legs L, M, N and the ETF E, one per slice, on every basket from 0 up, with weights that differ."""
+def pass_universe(seed, baskets=128, shadow=False, disabled=()):
+    """Legs L, M, N and the ETF E, one per slice, on every basket from 0 up, with weights that differ.
+
+    A basket whose row a test corrupts goes in disabled, because a corrupt NAV bid can meet any buy threshold.
+    """
     u = Universe(seed=seed)
     rng = u.rng
     u.instrument("L", 0, 0, slice_index=0)
@@ -32,7 +35,8 @@ def pass_universe(seed, baskets=128, shadow=False):
     for number in range(baskets):
         members = [("L", rng.randint(1, 40_000), True), ("M", -rng.randint(1, 40_000), False),
                    ("N", rng.randint(1, 40_000), False)]
-        plan = u.basket(number, members, "E", rng.randint(1, 90), 10 ** 9, BasketConfig(True, NEVER, NEVER, 0))
+        config = BasketConfig(number not in disabled, NEVER, NEVER, 0)
+        plan = u.basket(number, members, "E", rng.randint(1, 90), 10 ** 9, config)
         if shadow:
             plan.members1 = [(name, weight + rng.randint(-99, 99), critical) for name, weight, critical in members]
             plan.cash1 = 10 ** 9 + rng.randint(-10 ** 6, 10 ** 6)
@@ -122,10 +126,7 @@ class ScrubTest(TopTest, Steps):
         return await self.send(items, wait=False)
 
     async def corrupt_nav(self, basket, bit=CORRUPT_BIT, attempts=6):
-        """Flips a high NAV bid bit in the basket's row and reads it back until the flip has held.
-
-        The sign bit is flipped, so the buy condition turns false and the corruption fires nothing.
-        """
+        """Flips a high NAV bid bit in the basket's row and reads it back until the flip has held."""
         host = self.env.host
         for attempt in range(attempts):
             ram, offset = self.nav_field[basket]

@@ -29,7 +29,7 @@ class ScrubCorrectionTest(ScrubTest):
     target = 5
 
     async def scenario(self):
-        u = self.universe = pass_universe(31, baskets=64)
+        u = self.universe = pass_universe(31, baskets=64, disabled=(self.target,))
         await self.fast_bring_up(u)
         await self.open_prices(["E", "L", "M", "N"])
         await self.locate_nav([self.target])
@@ -426,7 +426,7 @@ class OutOfOrderListTest(ScrubTest):
     """Scrubber lists out of order or past the last leg count ORDER and are skipped without a check."""
 
     async def scenario(self):
-        u = self.universe = pass_universe(45, baskets=6)
+        u = self.universe = pass_universe(45, baskets=6, disabled=(1,))
         await self.fast_bring_up(u)
         await self.open_prices(["E", "L", "M", "N"])
         host = self.env.host

@@ -21,7 +21,7 @@ class LeanScrubUnderTrafficTest(ScrubTest):
 
     async def scenario(self):
         host = self.env.host
-        u = self.universe = pass_universe(71, baskets=32)
+        u = self.universe = pass_universe(71, baskets=32, disabled=(self.target,))
         await self.fast_bring_up(u)
         build = await host.read("BUILD")
         assert build & 3 == 0, f"BUILD reads {build:#x} in the lean build"
