@@ -316,10 +316,10 @@ class SwapSpeculativeLegTest(ScrubTest):
         # A slow, long A copy holds L at a speculative price that would fire the basket on the new set
         records = [u.quote("L", P + 5000, P + 5100)] + [u.heartbeat(0, 5) for _ in range(40)]
         lane0 = self.env.lanes[0].driver.source
-        lane0.set_pause_generator(itertools.cycle([False] + [True] * 7))
+        lane0.set_pause_generator(itertools.cycle([False] + [True] * 15))
         frame = self.item(0, u.frame(0, records, self.killed()))
         tasks = await self.send([frame], wait=False)
-        await ClockCycles(self.dut.clk, 120)
+        await ClockCycles(self.dut.clk, 160)
         await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SWAP_START)
         await self.wait_pass_done(self.basket)
         self.model.rebuild(self.basket, 1, plan.cash1)
