@@ -319,12 +319,15 @@ class SwapSpeculativeLegTest(ScrubTest):
         lane0.set_pause_generator(itertools.cycle([False] + [True] * 15))
         frame = self.item(0, u.frame(0, records, self.killed()))
         tasks = await self.send([frame], wait=False)
+        launched = cycle_now()
         await ClockCycles(self.dut.clk, 160)
+        watch = self.watch(period=4)
         await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SWAP_START)
         await self.wait_pass_done(self.basket)
+        watch.stop()
         self.model.rebuild(self.basket, 1, plan.cash1)
         slots = await read_slots(host, self.basket)
-        self.say(f"after the rebuild, frame still open: {slots}")
+        self.say(f"frame launched at cycle {launched}, rebuild pass {watch.passes(self.basket)}, slots {slots}")
         assert not tasks[0].done(), "the long frame ended before the check, so the case was not reached"
         mask = slots["mask"]
         assert bin(mask).count("1") == 1, f"slot mask {mask:#04x}, expected the frame's slot alone"
