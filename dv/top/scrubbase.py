@@ -157,7 +157,9 @@ class ScrubTest(TopTest, Steps):
 
     def full_rate(self, lanes=range(4)):
         for lane in lanes:
-            self.env.lanes[lane].driver.source.clear_pause_generator()
+            source = self.env.lanes[lane].driver.source
+            source.clear_pause_generator()
+            source.pause = False
 
 
 def counter(name):

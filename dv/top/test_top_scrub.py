@@ -345,6 +345,7 @@ class SwapSpeculativeLegTest(ScrubTest):
         for task in tasks:
             await task
         lane0.clear_pause_generator()
+        lane0.pause = False
         u.rewind(records)
         await ClockCycles(self.dut.clk, 600)
         slots = await read_slots(host, self.basket)
@@ -499,6 +500,7 @@ class LargestListSwapTest(ScrubTest):
         # The ETF entry is only on the new set
         leg = tables.legs[(u.instruments[etf].slice, u.instruments[etf].leg)]
         leg.config.lists = (leg.config.lists[0], leg.config.lists[1] + (Entry(self.basket, 1000, True, True),))
+        tables._index = None
         for name in names:
             item = u.instruments[name]
             state = tables.legs[(item.slice, item.leg)]
