@@ -695,6 +695,7 @@ module sng_leg_state
       s2_view_q.ask           <= s1_read_bad_q ? '0 : committed.ask;
       s2_view_q.counted_fresh <= !s1_read_bad_q && committed.counted_fresh;
       s2_view_q.speculative   <= !s1_read_bad_q && stage_hit;
+      s2_view_q.slot          <= (!s1_read_bad_q && stage_hit) ? entry_slot : '0;
     end
   end
 

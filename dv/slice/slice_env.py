@@ -44,7 +44,7 @@ class SliceEnv:
         dut = self.dut
         start_soon(Clock(dut.clk, 10, unit="ns").start())
         for name in ("rec_valid", "rec_data", "gap_valid", "gap_data", "leg_req_valid", "leg_req",
-                     "fan_req_valid", "fan_req", "scrub_req_valid", "scrub_req_leg", "set_sel",
+                     "fan_req_valid", "fan_req", "scrub_pass_open", "scrub_pass", "scrub_req_valid", "scrub_req_leg", "set_sel",
                      "swap_active", "gap_sweep", "sweep_token", "epoch", "slot_state"):
             getattr(dut, name).value = 0
         dut.time_prescale.value = prescale

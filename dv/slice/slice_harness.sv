@@ -54,6 +54,8 @@ module slice_harness
     output logic [$bits(host_rsp_t)-1:0] fan_rsp,
 
     // Scrubber reads
+    input  logic                         scrub_pass_open,
+    input  logic [           PASS_W-1:0] scrub_pass,
     input  logic                         scrub_req_valid,
     output logic                         scrub_req_ready,
     input  logic [            LEG_W-1:0] scrub_req_leg,
@@ -170,6 +172,8 @@ module slice_harness
   assign fan_rsp_valid       = fan_host.rsp_valid;
   assign fan_rsp             = fan_host.rsp;
 
+  assign scrub_if.pass_open  = scrub_pass_open;
+  assign scrub_if.pass       = scrub_pass;
   assign scrub_if.req_valid  = scrub_req_valid;
   assign scrub_if.req_leg    = scrub_req_leg;
   assign scrub_req_ready     = scrub_if.req_ready;

@@ -54,14 +54,15 @@ GAP_NOTE = Layout(("channel", 7), ("epoch", 16))
 WALK = Layout(
     ("kind", 2), ("leg", 12), ("row1", 13), ("count1", 11), ("row0", 13), ("count0", 11),
     ("d_bid", 33, True), ("d_ask", 33, True), ("etf_bid", 32, True), ("etf_ask", 32, True),
-    ("fresh", 2), ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1))
+    ("fresh", 2), ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1),
+    ("mark", 1), ("mark_pass", 4))
 UPD = Layout(
     ("kind", 2), ("basket", 10), ("etf", 1), ("prod_bid", 65, True), ("prod_ask", 65, True),
     ("raw_bid", 32, True), ("raw_ask", 32, True), ("cov", 33, True), ("crit", 2, True),
-    ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1))
+    ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1), ("mark", 1), ("mark_pass", 4))
 HOST_REQ = Layout(("op", 2), ("table", 4), ("addr", 16), ("wdata", 192))
 HOST_RSP = Layout(("error", 1), ("rdata", 192))
-LEG_VIEW = Layout(("bid", 32, True), ("ask", 32, True), ("counted_fresh", 1), ("speculative", 1))
+LEG_VIEW = Layout(("bid", 32, True), ("ask", 32, True), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
 LEG_CFG = Layout(
     ("venue", 1), ("channel", 6), ("band", 32), ("stale_limit", 16),
     ("row1", 13), ("count1", 11), ("row0", 13), ("count0", 11))

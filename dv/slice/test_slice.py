@@ -651,7 +651,7 @@ async def test_host_windows(dut):
     env.set_slot(4, SLOT_COMMIT)
     await env.settle()
     view = await env.scrub_read(10)
-    assert view == dict(bid=REF, ask=REF + 1, counted_fresh=1, speculative=0)
+    assert view == dict(bid=REF, ask=REF + 1, counted_fresh=1, speculative=0, slot=0)
     env.set_slot(4, SLOT_FREE)
     env.model.leg(10).ref = REF
 
