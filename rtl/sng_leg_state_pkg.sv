@@ -50,6 +50,34 @@ package sng_leg_state_pkg;
     OP_READ   = 3'd5
   } leg_op_e;
 
+  // Operation in a pipeline stage, as issue and drain tracking see it
+  typedef struct packed {
+    logic             valid;
+    leg_op_e          op;
+    logic [LEG_W-1:0] leg;
+    logic             touch;
+    order_t           order;
+  } stage_op_t;
+
+  // Issued operation, held in the read stage
+  typedef struct packed {
+    leg_op_e                op;
+    logic [LEG_W-1:0]       leg;
+    logic                   touch;
+    logic                   killed;
+    rec_body_t              body;
+    logic [VENUES-1:0]      venue;
+    logic [GAP_EPOCH_W-1:0] stamp;
+    order_t                 order;
+    logic [SPEC_W-1:0]      entry;
+    logic                   host_error;
+    logic                   host_cfg;
+    logic                   host_write;
+    logic                   host_all;
+    logic [LEG_WORD_W-1:0]  host_data;
+    logic                   read_bad;
+  } read_stage_t;
+
   // Filter verdict of one record
   typedef enum logic [3:0] {
     FILTER_ACCEPT  = 4'd0,
@@ -62,6 +90,32 @@ package sng_leg_state_pkg;
     FILTER_KILLED  = 4'd7,
     FILTER_IGNORE  = 4'd8
   } filter_e;
+
+  // Result of an operation, held in the write stage
+  typedef struct packed {
+    leg_op_e                   op;
+    logic [LEG_W-1:0]          leg;
+    logic                      touch;
+    leg_word_t                 next;
+    logic                      mem_write;
+    logic                      entry_write;
+    logic                      alloc;
+    logic [SPEC_W-1:0]         entry;
+    logic                      walk;
+    walk_kind_e                kind;
+    fresh_change_e             change;
+    logic signed [DELTA_W-1:0] d_bid;
+    logic signed [DELTA_W-1:0] d_ask;
+    list_ptr_t [1:0]           list;
+    order_t                    order;
+    logic [SLOT_W-1:0]         entry_slot;
+    logic [TAG_W-1:0]          entry_tag;
+    filter_e                   verdict;
+    logic                      went_stale;
+    logic [HOST_DATA_W-1:0]    rdata;
+    logic                      error;
+    leg_view_t                 view;
+  } write_stage_t;
 
   function automatic fresh_change_e fresh_change(input logic was_fresh, input logic now_fresh);
     if (now_fresh && !was_fresh) begin

@@ -31,6 +31,9 @@ rtl/sng_spec_buffer.sv
 rtl/sng_leg_filter.sv
 rtl/sng_stale_scanner.sv
 rtl/sng_leg_walk_queue.sv
+rtl/sng_leg_issue.sv
+rtl/sng_leg_pipe.sv
+rtl/sng_leg_walk_build.sv
 rtl/sng_leg_state.sv
 rtl/sng_mul_32x33.sv
 rtl/sng_fanout_port.sv

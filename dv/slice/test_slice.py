@@ -454,9 +454,9 @@ async def random_traffic(env, seed, records, legs, kill_rate=0.3, slow_ready=Tru
         for i in range(16):
             if valid >> i & 1 and (slots >> (3 * i)) & 7 == slot:
                 return False
-        for stage in ("s1", "s2"):
-            if getattr(leg, f"{stage}_valid_q").value == 1:
-                order = getattr(leg, f"{stage}_order_q").value.to_unsigned()
+        for stage in ("read", "write"):
+            if getattr(leg.u_pipe, f"{stage}_valid").value == 1:
+                order = getattr(leg, f"{stage}_op").value.to_unsigned() & 0x3FFF
                 if order >> 13 & 1 and (order >> 10) & 7 == slot:
                     return False
         return True

@@ -1,0 +1,276 @@
+// Leg pipeline read and write stages
+
+module sng_leg_pipe
+  import sng_pkg::*;
+  import sng_leg_state_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input slot_state_e [SLOTS-1:0] slot_state,
+
+    // Issued operation
+    input logic        issue_valid,
+    input read_stage_t issue,
+
+    // Memory words of the issued leg
+    input leg_word_t ram_word,
+    input leg_cfg_t  leg_cfg,
+
+    // Speculation buffer, looked up and read in the read stage
+    input  logic                         stage_hit,
+    input  logic      [      SPEC_W-1:0] stage_index,
+    output logic      [      SPEC_W-1:0] read_index,
+    input  leg_word_t                    entry_word,
+    input  logic                         entry_walked,
+    input  logic      [      SLOT_W-1:0] entry_slot,
+    input  logic      [       TAG_W-1:0] entry_tag,
+    input  logic      [SPEC_ENTRIES-1:0] entry_valid,
+
+    // Time base and channel epoch of the leg
+    input logic [     TIME_W-1:0] now,
+    input logic [GAP_EPOCH_W-1:0] channel_epoch,
+
+    output logic         read_valid,
+    output read_stage_t  read_stage,
+    output logic         write_valid,
+    output write_stage_t write_stage
+);
+
+  logic                             s1_valid_q;
+  read_stage_t                      s1_q;
+  logic                             s2_valid_q;
+  write_stage_t                     s2_q;
+  logic                             forward_mem;
+  logic                             forward_entry;
+  logic                             last_hit;
+  leg_word_t                        committed;
+  leg_word_t                        host_word;
+  leg_word_t                        host_given;
+  leg_word_t                        base;
+  leg_word_t                        prior;
+  filter_e                          verdict;
+  logic                             drop;
+  leg_word_t                        next;
+  fresh_change_e                    change;
+  logic signed   [     DELTA_W-1:0] d_bid;
+  logic signed   [     DELTA_W-1:0] d_ask;
+  logic                             went_stale;
+  logic                             spec_effective;
+  logic                             rec_hit;
+  logic          [      SPEC_W-1:0] rec_index;
+  logic          [SPEC_ENTRIES-1:0] taken;
+  logic          [      SPEC_W-1:0] free_index;
+  logic                             s1_mem_write;
+  logic                             s1_entry_write;
+  logic                             s1_walk;
+  walk_kind_e                       s1_kind;
+  logic                             unused;
+
+  // Last memory write, for the read that raced it
+  logic                             last_valid_q;
+  logic          [       LEG_W-1:0] last_leg_q;
+  leg_word_t                        last_word_q;
+
+  assign unused      = ^host_given;
+  assign read_valid  = s1_valid_q;
+  assign read_stage  = s1_q;
+  assign write_valid = s2_valid_q;
+  assign write_stage = s2_q;
+
+  // Advance into the read stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      s1_q <= issue;
+    end
+  end
+
+  // Pick the newest copy of the leg. The memory returns old data for a read that meets a write, so an
+  // operation that follows another on its leg takes the word from the write stage or the last write.
+  assign forward_mem   = s2_valid_q && s2_q.mem_write && s2_q.leg == s1_q.leg;
+  assign forward_entry = s2_valid_q && s2_q.entry_write && s2_q.leg == s1_q.leg;
+  assign last_hit      = last_valid_q && last_leg_q == s1_q.leg;
+  assign committed     = forward_mem ? s2_q.next : (last_hit ? last_word_q : ram_word);
+  assign rec_hit       = forward_entry || stage_hit;
+  assign rec_index     = forward_entry ? s2_q.entry : stage_index;
+  assign read_index    = (s1_q.op == OP_COMMIT || s1_q.op == OP_UNDO) ? s1_q.entry : stage_index;
+
+  assign host_given    = s1_q.host_data;
+
+  always_comb begin
+    host_word = committed;
+    if (s1_q.host_all) begin
+      host_word = s1_q.host_data;
+    end else begin
+      host_word.ref_price = host_given.ref_price;
+      host_word.ref_valid = host_given.ref_valid;
+    end
+  end
+
+  always_comb begin
+    base  = committed;
+    prior = committed;
+    case (s1_q.op)
+      OP_RECORD: begin
+        if (forward_entry) begin
+          base = s2_q.next;
+        end else if (stage_hit) begin
+          base = entry_word;
+        end
+        prior = base;
+      end
+      OP_COMMIT: begin
+        base  = entry_word;
+        prior = entry_word;
+      end
+      OP_UNDO: begin
+        prior = entry_word;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  sng_leg_filter u_filter (
+      .op           (s1_q.op),
+      .killed       (s1_q.killed),
+      .body         (s1_q.body),
+      .venue_onehot (s1_q.venue),
+      .stamp        (s1_q.stamp),
+      .base         (base),
+      .prior        (prior),
+      .leg_cfg      (leg_cfg),
+      .now          (now),
+      .channel_epoch(channel_epoch),
+      .verdict      (verdict),
+      .drop         (drop),
+      .next         (next),
+      .change       (change),
+      .d_bid        (d_bid),
+      .d_ask        (d_ask),
+      .went_stale   (went_stale)
+  );
+
+  // Find a free entry, leaving out one the write stage is taking
+  always_comb begin
+    taken = entry_valid;
+    if (s2_valid_q && s2_q.alloc) begin
+      taken[s2_q.entry] = 1'b1;
+    end
+    free_index = '0;
+    for (int i = SPEC_ENTRIES - 1; i >= 0; i--) begin
+      if (!taken[i]) begin
+        free_index = SPEC_W'(i);
+      end
+    end
+  end
+
+  // Decide what the operation writes and walks
+  assign spec_effective = s1_q.order.spec && slot_state[s1_q.order.slot] != SLOT_COMMIT;
+
+  always_comb begin
+    s1_mem_write   = 1'b0;
+    s1_entry_write = 1'b0;
+    s1_walk        = change != FRESH_SAME;
+    s1_kind        = WALK_STATUS;
+    case (s1_q.op)
+      OP_RECORD: begin
+        s1_entry_write = !drop && (rec_hit || spec_effective);
+        s1_mem_write   = !drop && !s1_entry_write;
+        s1_walk        = !drop && (d_bid != '0 || d_ask != '0 || change != FRESH_SAME);
+        s1_kind        = WALK_TICK;
+      end
+      OP_SCAN: begin
+        s1_mem_write = next.stale != committed.stale ||
+            next.counted_fresh != committed.counted_fresh;
+      end
+      OP_COMMIT: begin
+        s1_mem_write = 1'b1;
+      end
+      OP_UNDO: begin
+        s1_mem_write = 1'b1;
+        s1_walk      = entry_walked || change != FRESH_SAME;
+        s1_kind      = entry_walked ? WALK_UNDO : WALK_STATUS;
+      end
+      OP_HOST: begin
+        s1_mem_write = !s1_q.host_error && !s1_q.host_cfg && s1_q.host_write && !stage_hit;
+        s1_walk      = 1'b0;
+      end
+      default: begin
+        s1_walk = 1'b0;
+      end
+    endcase
+  end
+
+  // Advance into the write stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_q.op          <= s1_q.op;
+      s2_q.leg         <= s1_q.leg;
+      s2_q.touch       <= s1_q.touch;
+      s2_q.next        <= (s1_q.op == OP_HOST) ? host_word : next;
+      s2_q.mem_write   <= s1_mem_write;
+      s2_q.entry_write <= s1_entry_write;
+      s2_q.alloc       <= s1_entry_write && !rec_hit;
+      s2_q.entry       <= (s1_q.op == OP_RECORD) ? (rec_hit ? rec_index : free_index) : s1_q.entry;
+      s2_q.walk        <= s1_walk;
+      s2_q.kind        <= s1_kind;
+      s2_q.change      <= change;
+      s2_q.d_bid       <= d_bid;
+      s2_q.d_ask       <= d_ask;
+      s2_q.list        <= leg_cfg.list;
+      s2_q.order       <= s1_q.order;
+      s2_q.entry_slot  <= entry_slot;
+      s2_q.entry_tag   <= entry_tag;
+      s2_q.verdict     <= verdict;
+      s2_q.went_stale  <= went_stale;
+      s2_q.error       <= s1_q.host_error || (!s1_q.host_cfg && s1_q.host_write && stage_hit);
+      s2_q.rdata       <= '0;
+      if (s1_q.host_write || s1_q.host_error) begin
+        s2_q.rdata <= '0;
+      end else if (s1_q.host_cfg) begin
+        s2_q.rdata[LEG_CFG_W-1:0] <= leg_cfg;
+      end else begin
+        s2_q.rdata[LEG_WORD_W-1:0]     <= committed;
+        s2_q.rdata[HOST_IN_BUFFER_BIT] <= stage_hit;
+      end
+      s2_q.view.bid           <= s1_q.read_bad ? '0 : committed.bid;
+      s2_q.view.ask           <= s1_q.read_bad ? '0 : committed.ask;
+      s2_q.view.counted_fresh <= !s1_q.read_bad && committed.counted_fresh;
+      s2_q.view.speculative   <= !s1_q.read_bad && stage_hit;
+      s2_q.view.slot          <= (!s1_q.read_bad && stage_hit) ? entry_slot : '0;
+    end
+  end
+
+  // Remember the last memory write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= s2_valid_q && s2_q.mem_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q && s2_q.mem_write) begin
+      last_leg_q  <= s2_q.leg;
+      last_word_q <= s2_q.next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,64 @@
+// Leg walk request builder
+
+module sng_leg_walk_build
+  import sng_pkg::*;
+  import sng_leg_state_pkg::*;
+(
+    input logic                       write_valid,
+    input write_stage_t               write_stage,
+    input logic                       stage_walked,
+    input logic         [EPOCH_W-1:0] epoch,
+
+    output logic                     push,
+    output walk_slot_t               push_slot,
+    output logic       [EPOCH_W-1:0] push_epoch,
+    output logic                     pending_valid,
+    output logic                     free_valid
+);
+
+  logic unused;
+
+  assign unused = ^write_stage;
+
+  // Leave the buffer or wait for the undo walk to be taken
+  assign pending_valid = write_valid && write_stage.op == OP_UNDO && write_stage.walk &&
+      write_stage.kind == WALK_UNDO;
+  assign free_valid = write_valid && (write_stage.op == OP_COMMIT || write_stage.op == OP_UNDO) &&
+      !pending_valid;
+
+  // Build the walk request
+  assign push = write_valid && write_stage.walk;
+
+  always_comb begin
+    push_epoch = (write_stage.kind == WALK_TICK) ? write_stage.order.epoch : epoch;
+    push_slot = '0;
+    push_slot.walk.kind = write_stage.kind;
+    push_slot.walk.leg = write_stage.leg;
+    push_slot.walk.list = write_stage.list;
+    push_slot.walk.d_bid = write_stage.d_bid;
+    push_slot.walk.d_ask = write_stage.d_ask;
+    push_slot.walk.etf_bid = write_stage.next.bid;
+    push_slot.walk.etf_ask = write_stage.next.ask;
+    push_slot.walk.fresh = write_stage.change;
+    // Count a leg once per slot in the banks: on its first walk under the entry, and on its undo
+    push_slot.walk.slot_first  = (write_stage.kind == WALK_UNDO) ||
+        (write_stage.kind == WALK_TICK && write_stage.entry_write &&
+         (write_stage.alloc || !stage_walked));
+    push_slot.walk.order.epoch = push_epoch;
+    push_slot.release_entry = write_stage.kind == WALK_UNDO;
+    push_slot.entry = write_stage.entry;
+    case (write_stage.kind)
+      WALK_TICK: begin
+        push_slot.walk.order = write_stage.order;
+      end
+      WALK_UNDO: begin
+        push_slot.walk.order.spec = 1'b1;
+        push_slot.walk.order.slot = write_stage.entry_slot;
+        push_slot.walk.order.tag  = write_stage.entry_tag;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+endmodule
