@@ -147,12 +147,13 @@ module sng_leg_issue
   assign read_bad_leg = read_leg >= LEG_W'(LEGS_PER_SLICE);
 
   // Candidates for the one issue slot of this cycle. A record of a killed slot changes nothing, so it
-  // skips the stall checks and only waits for a slot to count its drop.
+  // skips the stall checks and only waits for a slot to count its drop. A scrub read forms no walk and
+  // needs no walk queue credit.
   assign cand_rec  = enable && rec_valid && !rec_bad_leg && credit_ok &&
       (rec_killed || (!rec_conflict && !rec_blocked && !rec_full));
   assign cand_res = enable && resolve_valid && credit_ok && !res_conflict;
   assign cand_host = enable && host_valid && credit_ok && !host_wait_conflict;
-  assign cand_read = enable && read_valid && credit_ok;
+  assign cand_read = enable && read_valid;
   assign scan_skip = enable && scan_tickets_q != '0 && scan_hit;
   assign cand_scan = enable && scan_tickets_q != '0 && !scan_hit && credit_ok && !scan_conflict;
 

@@ -18,6 +18,7 @@ module sng_leg_pipe
 
     // Speculation buffer, looked up and read in the read stage
     input  logic                         stage_hit,
+    input  logic                         stage_pending,
     input  logic      [      SPEC_W-1:0] stage_index,
     output logic      [      SPEC_W-1:0] read_index,
     input  leg_word_t                    entry_word,
@@ -64,6 +65,8 @@ module sng_leg_pipe
   logic                             s1_entry_write;
   logic                             s1_walk;
   walk_kind_e                       s1_kind;
+  logic                             view_entry;
+  leg_view_t                        view;
   logic                             unused;
 
   // Last memory write, for the read that raced it
@@ -209,6 +212,33 @@ module sng_leg_pipe
     endcase
   end
 
+  // Read the newest values of the leg. A record ahead in the write stage wins, then a buffered entry
+  // that no commit ahead has just written back and whose undo is not queued, then the committed word.
+  assign view_entry = stage_hit && !stage_pending && !forward_mem;
+
+  always_comb begin
+    view = '0;
+    if (!s1_q.read_bad) begin
+      if (forward_entry) begin
+        view.bid           = s2_q.next.bid;
+        view.ask           = s2_q.next.ask;
+        view.counted_fresh = s2_q.next.counted_fresh;
+        view.speculative   = 1'b1;
+        view.slot          = s2_q.alloc ? s2_q.order.slot : entry_slot;
+      end else if (view_entry) begin
+        view.bid           = entry_word.bid;
+        view.ask           = entry_word.ask;
+        view.counted_fresh = entry_word.counted_fresh;
+        view.speculative   = 1'b1;
+        view.slot          = entry_slot;
+      end else begin
+        view.bid           = committed.bid;
+        view.ask           = committed.ask;
+        view.counted_fresh = committed.counted_fresh;
+      end
+    end
+  end
+
   // Advance into the write stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,11 +279,8 @@ module sng_leg_pipe
         s2_q.rdata[LEG_WORD_W-1:0]     <= committed;
         s2_q.rdata[HOST_IN_BUFFER_BIT] <= stage_hit;
       end
-      s2_q.view.bid           <= s1_q.read_bad ? '0 : committed.bid;
-      s2_q.view.ask           <= s1_q.read_bad ? '0 : committed.ask;
-      s2_q.view.counted_fresh <= !s1_q.read_bad && committed.counted_fresh;
-      s2_q.view.speculative   <= !s1_q.read_bad && stage_hit;
-      s2_q.view.slot          <= (!s1_q.read_bad && stage_hit) ? entry_slot : '0;
+      s2_q.read_bad <= s1_q.read_bad;
+      s2_q.view     <= view;
     end
   end
 

@@ -47,6 +47,7 @@ module sng_leg_state
   logic                              scan_hit;
   logic         [        SPEC_W-1:0] scan_index;
   logic                              stage_hit;
+  logic                              stage_pending;
   logic         [        SPEC_W-1:0] stage_index;
   logic         [        SPEC_W-1:0] read_index;
   leg_word_t                         entry_word;
@@ -162,6 +163,7 @@ module sng_leg_state
       .scan_index        (scan_index),
       .stage_leg         (s1.leg),
       .stage_hit         (stage_hit),
+      .stage_pending     (stage_pending),
       .stage_index       (stage_index),
       .read_index        (read_index),
       .read_word         (entry_word),
@@ -294,6 +296,7 @@ module sng_leg_state
       .ram_word     (state_rd_data),
       .leg_cfg      (leg_cfg),
       .stage_hit    (stage_hit),
+      .stage_pending(stage_pending),
       .stage_index  (stage_index),
       .read_index   (read_index),
       .entry_word   (entry_word),

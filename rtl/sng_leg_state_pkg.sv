@@ -114,6 +114,7 @@ package sng_leg_state_pkg;
     logic                      went_stale;
     logic [HOST_DATA_W-1:0]    rdata;
     logic                      error;
+    logic                      read_bad;
     leg_view_t                 view;
   } write_stage_t;
 

@@ -22,6 +22,7 @@ module sng_spec_buffer
     // Lookup in the read stage
     input  logic [ LEG_W-1:0] stage_leg,
     output logic              stage_hit,
+    output logic              stage_pending,
     output logic [SPEC_W-1:0] stage_index,
 
     // Entry read in the read stage
@@ -89,6 +90,7 @@ module sng_spec_buffer
     scan_hit    = 1'b0;
     scan_index  = '0;
     stage_hit   = 1'b0;
+    stage_pending = 1'b0;
     stage_index = '0;
     for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
       if (valid_q[i] && leg_q[i] == issue_leg) begin
@@ -101,7 +103,8 @@ module sng_spec_buffer
         scan_index = SPEC_W'(i);
       end
       if (valid_q[i] && leg_q[i] == stage_leg) begin
-        stage_hit   = 1'b1;
+        stage_hit = 1'b1;
+        stage_pending = pending_q[i];
         stage_index = SPEC_W'(i);
       end
     end

@@ -641,13 +641,16 @@ async def test_host_windows(dut):
     lists.add(10, 5, 4)
     await configure(env, [10], lists)
     env.set_slot(4, SLOT_SPEC)
-    env.send(quote(10, REF, REF + 1, spec=1, slot=4))
+    record = quote(10, REF, REF + 1, spec=1, slot=4)
+    buffered, _, _ = env.model.apply(record)
+    env.send(record)
     await env.drain_records()
     await env.cycles(6)
     rsp = await env.write_reference(10, REF + 5)
     assert rsp["error"] == 1
     view = await env.scrub_read(10)
-    assert view["speculative"] == 1 and view["bid"] == 0
+    assert view == dict(bid=buffered.bid, ask=buffered.ask, counted_fresh=buffered.counted_fresh, speculative=1,
+                        slot=4), f"view of a buffered leg {view}"
     env.set_slot(4, SLOT_COMMIT)
     await env.settle()
     view = await env.scrub_read(10)
