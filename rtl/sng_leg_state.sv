@@ -327,6 +327,10 @@ module sng_leg_state
   end
 
   sng_leg_walk_build u_build (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pass_open    (scrub.pass_open),
+      .pass         (scrub.pass),
       .write_valid  (s2_valid),
       .write_stage  (s2),
       .stage_walked (stage_walked),

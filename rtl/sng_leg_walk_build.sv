@@ -4,6 +4,10 @@ module sng_leg_walk_build
   import sng_pkg::*;
   import sng_leg_state_pkg::*;
 (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       pass_open,
+    input logic         [ PASS_W-1:0] pass,
     input logic                       write_valid,
     input write_stage_t               write_stage,
     input logic                       stage_walked,
@@ -16,9 +20,41 @@ module sng_leg_walk_build
     output logic                     free_valid
 );
 
-  logic unused;
+  logic              pass_open_q;
+  logic [PASS_W-1:0] pass_q;
+  logic              pass_same;
+  logic              cursor_valid_q;
+  logic [ LEG_W-1:0] cursor_q;
+  logic              read_done;
+  logic              marked;
+  logic              unused;
 
   assign unused = ^write_stage;
+
+  // Follow the scrub pass. A read moves the cursor in the write stage, where walks are formed too, so
+  // a walk is marked exactly when its operation left the pipeline after the read of its leg.
+  assign pass_same = pass_open && pass_open_q && pass == pass_q;
+  assign read_done = write_valid && write_stage.op == OP_READ && !write_stage.read_bad;
+  assign marked = pass_same && cursor_valid_q && write_stage.leg <= cursor_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_open_q    <= 1'b0;
+      pass_q         <= '0;
+      cursor_valid_q <= 1'b0;
+      cursor_q       <= '0;
+    end else begin
+      pass_open_q <= pass_open;
+      pass_q      <= pass;
+      if (!pass_same) begin
+        cursor_valid_q <= 1'b0;
+        cursor_q       <= '0;
+      end else if (read_done && (!cursor_valid_q || write_stage.leg > cursor_q)) begin
+        cursor_valid_q <= 1'b1;
+        cursor_q       <= write_stage.leg;
+      end
+    end
+  end
 
   // Leave the buffer or wait for the undo walk to be taken
   assign pending_valid = write_valid && write_stage.op == OP_UNDO && write_stage.walk &&
@@ -45,6 +81,8 @@ module sng_leg_walk_build
         (write_stage.kind == WALK_TICK && write_stage.entry_write &&
          (write_stage.alloc || !stage_walked));
     push_slot.walk.order.epoch = push_epoch;
+    push_slot.walk.mark.valid = marked;
+    push_slot.walk.mark.pass = marked ? pass : '0;
     push_slot.release_entry = write_stage.kind == WALK_UNDO;
     push_slot.entry = write_stage.entry;
     case (write_stage.kind)
