@@ -18,27 +18,115 @@ module sng_leg_state_chk
     input logic                                       scrub_req_valid,
     input logic                                       scrub_req_ready,
     input logic                                       scrub_rsp_valid,
+    input logic                                       scrub_pass_open,
+    input logic        [      PASS_W-1:0]             scrub_pass,
+    input logic        [       LEG_W-1:0]             scrub_req_leg,
     input slot_state_e [       SLOTS-1:0]             slot_state,
     input logic        [SPEC_ENTRIES-1:0]             entry_valid,
     input logic        [SPEC_ENTRIES-1:0]             entry_pending,
+    input logic        [SPEC_ENTRIES-1:0]             entry_resolving,
     input logic        [SPEC_ENTRIES-1:0]             entry_walked,
     input logic        [SPEC_ENTRIES-1:0][ LEG_W-1:0] entry_leg,
     input logic        [SPEC_ENTRIES-1:0][SLOT_W-1:0] entry_slot,
     input logic                                       alloc_valid,
     input logic        [      SPEC_W-1:0]             alloc_index,
+    input logic        [       LEG_W-1:0]             alloc_leg,
+    input logic        [      SLOT_W-1:0]             alloc_slot,
+    input logic                                       free_valid,
+    input logic        [      SPEC_W-1:0]             free_index,
+    input logic                                       pending_valid,
+    input logic        [      SPEC_W-1:0]             pending_index,
     input logic                                       release_valid,
     input logic        [      SPEC_W-1:0]             release_index,
     input logic                                       push,
     input walk_kind_e                                 push_kind,
     input logic        [       LEG_W-1:0]             push_leg,
+    input mark_t                                      push_mark,
     input logic                                       grant_rec,
     input logic                                       rec_killed,
+    input logic        [       LEG_W-1:0]             rec_leg,
+    input logic                                       rec_spec,
+    input logic        [      SLOT_W-1:0]             rec_slot,
     input logic                                       issue_hit,
     input logic                                       issue_open
 );
 
-  logic duplicate_leg;
-  logic pending_tick;
+  localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned READ_WAIT_MAX = 17;
+  localparam int unsigned READ_WAIT_W = 5;
+
+  logic                                 duplicate_leg;
+  logic                                 pending_tick;
+  logic                                 read_fire;
+  logic [  READ_LATENCY-1:0]            read_fire_q;
+  logic [  READ_LATENCY-1:0][LEG_W-1:0] read_leg_q;
+  logic [   READ_WAIT_W-1:0]            read_waited_q;
+  logic                                 pass_open_q;
+  logic [        PASS_W-1:0]            pass_q;
+  logic                                 pass_live;
+  logic                                 pass_live_q;
+  logic                                 read_counts;
+  logic [         LEG_W-1:0]            read_leg;
+  logic [LEGS_PER_SLICE-1:0]            seen_q;
+  logic                                 seen_any_q;
+  logic [         LEG_W-1:0]            seen_max_q;
+  logic                                 push_seen;
+  logic                                 push_covered;
+
+  // Follow the read handshake to the answer
+  assign read_fire = scrub_req_valid && scrub_req_ready;
+  assign read_leg  = read_leg_q[READ_LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_fire_q   <= '0;
+      read_leg_q    <= '0;
+      read_waited_q <= '0;
+    end else begin
+      read_fire_q <= {read_fire_q[READ_LATENCY-2:0], read_fire};
+      read_leg_q  <= {read_leg_q[READ_LATENCY-2:0], scrub_req_leg};
+      if (!scrub_req_valid || scrub_req_ready) begin
+        read_waited_q <= '0;
+      end else if (read_waited_q != '1) begin
+        read_waited_q <= read_waited_q + 1'b1;
+      end
+    end
+  end
+
+  // Record the legs answered in the live pass. A pass is live from the cycle after it opens until it
+  // closes or its number changes, and a read counts when its answer arrives with the pass live.
+  assign pass_live = scrub_pass_open && pass_open_q && scrub_pass == pass_q;
+  assign read_counts = scrub_rsp_valid && pass_live_q && pass_live &&
+      read_leg < LEG_W'(LEGS_PER_SLICE);
+  assign push_seen = seen_q[push_leg] || (read_counts && read_leg == push_leg);
+  assign push_covered = (seen_any_q && push_leg <= seen_max_q) ||
+      (read_counts && push_leg <= read_leg);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_open_q <= 1'b0;
+      pass_q      <= '0;
+      pass_live_q <= 1'b0;
+      seen_q      <= '0;
+      seen_any_q  <= 1'b0;
+      seen_max_q  <= '0;
+    end else begin
+      pass_open_q <= scrub_pass_open;
+      pass_q      <= scrub_pass;
+      pass_live_q <= pass_live;
+      if (!pass_live) begin
+        seen_q     <= '0;
+        seen_any_q <= 1'b0;
+        seen_max_q <= '0;
+      end else if (read_counts) begin
+        seen_q[read_leg] <= 1'b1;
+        seen_any_q       <= 1'b1;
+        if (!seen_any_q || read_leg > seen_max_q) begin
+          seen_max_q <= read_leg;
+        end
+      end
+    end
+  end
 
   // Find two entries of one leg, or a tick pushed while its leg waits for its undo to be taken
   always_comb begin
@@ -75,9 +163,35 @@ module sng_leg_state_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     host_req_valid && host_req_ready |-> ##3 host_rsp_valid);
 
+  // Scrub reads
   a_scrub_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_req_valid && scrub_req_ready |-> ##3 scrub_rsp_valid);
+
+  a_scrub_answer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_rsp_valid |-> read_fire_q[READ_LATENCY-1]);
+
+  a_no_read_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_req_ready |-> init_done && scrub_req_valid);
+
+  a_read_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_req_valid |-> read_waited_q <= READ_WAIT_W'(READ_WAIT_MAX));
+
+  // Capture marks of the scrub pass
+  a_mark_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && pass_live && push_seen |-> push_mark.valid && push_mark.pass == scrub_pass);
+
+  a_mark_within_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && push_mark.valid |-> pass_live && push_covered && push_mark.pass == scrub_pass);
+
+  a_mark_at_or_below_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && pass_live && push_covered |-> push_mark.valid);
 
   // Speculation buffer
   a_one_entry_per_leg :
@@ -90,7 +204,33 @@ module sng_leg_state_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid |-> entry_valid[release_index] && entry_pending[release_index]);
 
+  // An undo is queued when its entry starts to wait, and the entry leaves only as that walk is taken
+  a_pending_with_undo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending_valid |-> push && push_kind == WALK_UNDO && push_leg == entry_leg[pending_index]);
+
+  a_release_with_undo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> walk_valid && walk_ready && walk.kind == WALK_UNDO &&
+      walk.leg == entry_leg[release_index]);
+
+  a_no_free_after_walk_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid |-> !(entry_walked[free_index] && slot_state[entry_slot[free_index]] == SLOT_KILL));
+
+  // A record of another slot waits while the write stage takes the entry of its leg
+  a_tick_waits_for_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_rec && !rec_killed && alloc_valid && alloc_leg == rec_leg |-> rec_spec &&
+      rec_slot == alloc_slot);
+
   for (genvar i = 0; i < SPEC_ENTRIES; i++) begin : g_entry
+    // A record of another slot waits while its leg is buffered
+    a_tick_waits_for_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_rec && !rec_killed && entry_valid[i] && entry_leg[i] == rec_leg |-> rec_spec &&
+        rec_slot == entry_slot[i] && !entry_pending[i] && !entry_resolving[i]);
+
     a_leave_after_undo :
     assert property (@(posedge clk) disable iff (!rst_n)
       entry_valid[i] && entry_walked[i] && slot_state[entry_slot[i]] == SLOT_KILL ##1 !entry_valid[i]
@@ -113,6 +253,13 @@ module sng_leg_state_chk
   c_chain :
   cover property (@(posedge clk) disable iff (!rst_n) grant_rec && issue_hit && issue_open);
 
+  c_marked_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) push && push_mark.valid);
+
+  c_marked_undo :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    push && push_kind == WALK_UNDO && push_mark.valid);
+
 endmodule
 
 bind sng_leg_state sng_leg_state_chk u_sng_leg_state_chk (
@@ -130,21 +277,35 @@ bind sng_leg_state sng_leg_state_chk u_sng_leg_state_chk (
     .scrub_req_valid(scrub.req_valid),
     .scrub_req_ready(scrub.req_ready),
     .scrub_rsp_valid(scrub.rsp_valid),
+    .scrub_pass_open(scrub.pass_open),
+    .scrub_pass     (scrub.pass),
+    .scrub_req_leg  (scrub.req_leg),
     .slot_state     (ctl.slot_state),
     .entry_valid    (u_buffer.valid_q),
     .entry_pending  (u_buffer.pending_q),
+    .entry_resolving(u_buffer.resolving_q),
     .entry_walked   (u_buffer.walked_q),
     .entry_leg      (u_buffer.leg_q),
     .entry_slot     (u_buffer.slot_q),
     .alloc_valid    (s2_valid && s2.entry_write && s2.alloc),
     .alloc_index    (s2.entry),
+    .alloc_leg      (s2.leg),
+    .alloc_slot     (s2.order.slot),
+    .free_valid     (buf_free_valid),
+    .free_index     (s2.entry),
+    .pending_valid  (buf_pending_valid),
+    .pending_index  (s2.entry),
     .release_valid  (buf_release_valid),
     .release_index  (buf_release_index),
     .push           (push),
     .push_kind      (push_slot.walk.kind),
     .push_leg       (push_slot.walk.leg),
+    .push_mark      (push_slot.walk.mark),
     .grant_rec      (grant_rec),
     .rec_killed     (rec_killed),
+    .rec_leg        (rec.leg),
+    .rec_spec       (rec.order.spec),
+    .rec_slot       (rec.order.slot),
     .issue_hit      (issue_hit),
     .issue_open     (issue_open)
 );
