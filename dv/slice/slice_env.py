@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge
 
 from slice_model import (
     EV, GAP_NOTE, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_VIEW, LEG_WORD, SLOT_FREE, TBL_LEG_CONFIG,
-    TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, UPD, WALK, Bank, LegModel, Lists)
+    TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, UPD, WALK, Bank, LegModel, Lists, PassModel)
 
 
 class Watchdog(Exception):
@@ -34,6 +34,8 @@ class SliceEnv:
         self.ready_probability = [1.0, 1.0]
         self.stall_until = 0
         self.model = LegModel()
+        self.scrub = PassModel()
+        self.read_waited = None
         self.lists = Lists()
         self.bank = None
         self.accepted = []
@@ -208,20 +210,41 @@ class SliceEnv:
             assert rsp["error"] == 0
         return pointers
 
-    async def scrub_read(self, leg, limit=200):
+    async def scrub_read(self, leg, limit=200, align=False):
+        """Read a leg as the scrubber does and return its view; read_waited keeps the cycles it waited."""
         dut = self.dut
+        if align:
+            await RisingEdge(dut.clk)
         dut.scrub_req_leg.value = leg
         dut.scrub_req_valid.value = 1
+        waited = 0
         for _ in range(limit):
             await RisingEdge(dut.clk)
             if dut.scrub_req_ready.value == 1:
                 break
+            waited += 1
+        else:
+            raise Watchdog("scrub read not taken")
         dut.scrub_req_valid.value = 0
+        self.scrub.read(leg)
         for _ in range(limit):
             if dut.scrub_rsp_valid.value == 1:
+                self.read_waited = waited
                 return LEG_VIEW.unpack(dut.scrub_rsp.value.to_unsigned())
             await RisingEdge(dut.clk)
         raise Watchdog("scrub read not answered")
+
+    async def open_pass(self, number):
+        """Open a scrub pass, or start a new one under another number."""
+        self.dut.scrub_pass.value = number
+        self.dut.scrub_pass_open.value = 1
+        self.scrub.start(number)
+        await self.cycles(2)
+
+    async def close_pass(self):
+        self.dut.scrub_pass_open.value = 0
+        self.scrub.close()
+        await self.cycles(2)
 
     # Quiescence
 

@@ -254,6 +254,37 @@ class LegModel:
         return verdict, walk
 
 
+class PassModel:
+    """Scrub pass cursor of one slice: walks formed after a read of a leg at or above theirs are marked."""
+
+    def __init__(self):
+        self.open = False
+        self.number = 0
+        self.cursor = None
+
+    def start(self, number):
+        self.open, self.number, self.cursor = True, number, None
+
+    def close(self):
+        self.open, self.cursor = False, None
+
+    def read(self, leg):
+        if self.open and leg < LEGS:
+            self.cursor = leg if self.cursor is None else max(self.cursor, leg)
+
+    def mark(self, leg):
+        """Expected (mark, mark_pass) of a walk of this leg formed now."""
+        if self.open and self.cursor is not None and leg <= self.cursor:
+            return 1, self.number
+        return 0, 0
+
+
+def view_of(state, slot=None):
+    """Scrub view of a leg: the buffered state with its slot, or the committed one."""
+    return dict(bid=state.bid, ask=state.ask, counted_fresh=state.counted_fresh,
+                speculative=int(slot is not None), slot=slot or 0)
+
+
 class Lists:
     """Membership lists of one slice: per leg, entries in ascending basket order."""
 

@@ -8,7 +8,7 @@ from slice_model import (
     FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_CFG, LEG_WORD, REC_HALT, REC_QUOTE,
     REC_RESUME, REC_SNAPSHOT, REC_TRADE, SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_LEG_CONFIG,
     TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, WALK_STATUS, WALK_TICK, WALK_UNDO, LegConfig, Lists, Record,
-    expected_baskets, row_word, walk_updates)
+    expected_baskets, row_word, view_of, walk_updates)
 
 BAND = 200_000
 REF = 1_000_000
@@ -674,3 +674,343 @@ async def test_host_windows(dut):
     got = sorted((u["basket"], u["prod_bid"]) for u in env.updates)
     assert got == [(4, 3 * 10), (5, 40 * 10)], f"swap walk gave {got}"
     assert [u["port"] for u in sorted(env.updates, key=lambda u: u["basket"])] == [0, 1]
+
+
+def walk_marks(walks):
+    return [(w["kind"], w["leg"], w["mark"], w["mark_pass"]) for w in walks]
+
+
+class MarkedTraffic:
+    """Sends records one at a time and notes each expected walk with the mark the model gives it."""
+
+    def __init__(self, env):
+        self.env = env
+        self.expected = []
+        self.price = REF
+
+    def formed(self, kind, leg):
+        self.expected.append((kind, leg) + self.env.scrub.mark(leg))
+
+    def quote(self, leg, **kwargs):
+        self.price += 100
+        return quote(leg, self.price, self.price + 10, **kwargs)
+
+    async def tick(self, leg, settle=True):
+        record = self.quote(leg)
+        _, walk = self.env.model.commit(record)
+        assert walk is not None
+        self.formed(WALK_TICK, leg)
+        self.env.send(record)
+        if settle:
+            await self.env.settle()
+        return record
+
+    async def spec_tick(self, leg, slot):
+        record = self.quote(leg, spec=1, slot=slot)
+        state, _, walk = self.env.model.apply(record)
+        assert walk is not None
+        self.formed(WALK_TICK, leg)
+        self.env.send(record)
+        await self.env.drain_records()
+        await self.env.cycles(8)
+        return state
+
+    async def fill_queue(self, leg, count):
+        """Hold the updates and queue ticks until the walk queue holds count requests."""
+        env = self.env
+        env.stall_until = env.cycle + 100_000
+        for _ in range(40):
+            if env.dut.u_leg.u_walks.count_q.value.to_unsigned() >= count:
+                return
+            record = await self.tick(leg, settle=False)
+            while record.accepted_at is None:
+                await RisingEdge(env.dut.clk)
+            await env.cycles(4)
+        raise Watchdog("walk queue did not fill")
+
+    def check(self):
+        got = walk_marks(self.env.walks)
+        assert got == self.expected, f"walks and marks {got}, want {self.expected}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_scrub_read_newest(dut):
+    """Scrub reads return committed values, the buffered values with their slot, and bypassed results."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(12, 1, 5)
+    lists.add(12, 2, -7, critical=1)
+    lists.add(13, 1, 9)
+    await configure(env, [12, 13], lists)
+    record = quote(12, REF, REF + 10)
+    env.model.commit(record)
+    env.send(record)
+    await env.settle()
+    view = await env.scrub_read(12)
+    assert view == view_of(env.model.leg(12)), f"committed view {view}"
+
+    # Chain two records under slot 3 and read the buffered values
+    env.set_slot(3, SLOT_SPEC)
+    chain = [quote(12, REF + 100 * k, REF + 100 * k + 5, spec=1, slot=3) for k in (1, 2)]
+    buffered = env.model.leg(12)
+    for record in chain:
+        buffered, _, _ = env.model.apply(record, base=buffered)
+        env.send(record)
+    await env.drain_records()
+    await env.cycles(8)
+    view = await env.scrub_read(12)
+    assert view == view_of(buffered, slot=3), f"buffered view {view}"
+    view = await env.scrub_read(13)
+    assert view == view_of(env.model.leg(13)), f"view of an untouched leg {view}"
+
+    # Offer a chained record and the read together: the record goes first and the read takes its result
+    record = quote(12, REF + 300, REF + 305, spec=1, slot=3)
+    chain.append(record)
+    buffered, _, _ = env.model.apply(record, base=buffered)
+    env.send(record)
+    view = await env.scrub_read(12, align=True)
+    assert view == view_of(buffered, slot=3), f"view behind a chained record {view}"
+    await env.cycles(8)
+
+    # Commit with the read offered in the same cycle: the commit goes first
+    env.set_slot(3, SLOT_COMMIT)
+    for record in chain:
+        env.model.commit(record)
+    view = await env.scrub_read(12, align=True)
+    assert view == view_of(env.model.leg(12)), f"view behind a commit {view}"
+    await env.settle()
+    env.set_slot(3, SLOT_FREE)
+
+    # A speculative record of a fresh leg, read as it allocates its entry
+    env.set_slot(5, SLOT_SPEC)
+    record = quote(13, REF + 50, REF + 60, spec=1, slot=5)
+    buffered, _, _ = env.model.apply(record)
+    env.send(record)
+    view = await env.scrub_read(13, align=True)
+    assert view == view_of(buffered, slot=5), f"view of an allocating record {view}"
+    env.set_slot(5, SLOT_KILL)
+    await env.settle()
+    env.set_slot(5, SLOT_FREE)
+    view = await env.scrub_read(13)
+    assert view == view_of(env.model.leg(13)), f"view after the undo {view}"
+    view = await env.scrub_read(2560)
+    assert view == dict(bid=0, ask=0, counted_fresh=0, speculative=0, slot=0), f"view of a leg out of range {view}"
+    check_baskets(env)
+    await check_legs(env, [12, 13])
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_scrub_read_not_held(dut):
+    """A read passes a record stalled behind another slot's entry, and a record stream lets it through."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(8, 0, 1000, etf=1)
+    lists.add(9, 0, 3)
+    await configure(env, [8, 9], lists)
+    for leg in (8, 9):
+        record = quote(leg, REF, REF + 100)
+        env.model.commit(record)
+        env.send(record)
+    await env.settle()
+
+    env.set_slot(1, SLOT_SPEC)
+    speculative = quote(8, REF + 500, REF + 550, spec=1, slot=1)
+    buffered, _, _ = env.model.apply(speculative)
+    waiting = quote(8, REF - 10, REF + 20)
+    env.send(speculative)
+    env.send(waiting)
+    await env.cycles(30)
+    assert waiting.accepted_at is None, "a tick of another slot passed a speculative entry"
+    view = await env.scrub_read(8)
+    dut._log.info("read of the buffered leg waited %d cycles beside a stalled record", env.read_waited)
+    assert view == view_of(buffered, slot=1), f"buffered view {view}"
+    view = await env.scrub_read(9)
+    assert view == view_of(env.model.leg(9)), f"view of another leg {view}"
+    assert waiting.accepted_at is None, "the stalled record moved before the slot had a verdict"
+
+    env.set_slot(1, SLOT_KILL)
+    await env.settle()
+    env.set_slot(1, SLOT_FREE)
+    env.model.commit(waiting)
+
+    # Keep a record in every issue slot; the read is forced after waiting 15 cycles
+    stream = [quote(9, REF + 7, REF + 107) for _ in range(80)]
+    env.model.commit(stream[0])
+    for record in stream:
+        env.send(record)
+    await env.cycles(10)
+    view = await env.scrub_read(8)
+    behind = len(env.records)
+    dut._log.info("read waited %d cycles in a record stream, %d records still queued", env.read_waited, behind)
+    assert behind > 0, "the record stream ended before the read was taken"
+    assert env.read_waited <= 17, f"read waited {env.read_waited} cycles"
+    assert view == view_of(env.model.leg(8)), f"view in a record stream {view}"
+    await env.settle()
+    check_baskets(env)
+    await check_legs(env, [8, 9])
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_scrub_marks_ticks(dut):
+    """Ticks are marked when formed after a read at or above their leg, and the cursor clears per pass."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    legs = [100, 101, 102, 103]
+    for leg in legs:
+        lists.add(leg, leg - 100, 3 + leg)
+    await configure(env, legs, lists)
+    traffic = MarkedTraffic(env)
+    for leg in legs:
+        await traffic.tick(leg)
+
+    await env.open_pass(5)
+    await traffic.tick(101)
+    view = await env.scrub_read(101)
+    assert view == view_of(env.model.leg(101))
+    for leg in (100, 101, 102):
+        await traffic.tick(leg)
+    await env.scrub_read(102)
+    await traffic.tick(102)
+
+    # A tick offered with the read of its leg issues first and stays unmarked
+    record = traffic.quote(103)
+    env.model.commit(record)
+    traffic.formed(WALK_TICK, 103)
+    env.send(record)
+    view = await env.scrub_read(103, align=True)
+    assert view == view_of(env.model.leg(103)), f"view beside a tick {view}"
+    await env.settle()
+    await traffic.tick(103)
+
+    # A new pass number clears the cursor
+    await env.open_pass(6)
+    await traffic.tick(101)
+    await env.scrub_read(100)
+    await traffic.tick(101)
+    await traffic.tick(100)
+    await env.close_pass()
+    await traffic.tick(100)
+    await env.open_pass(6)
+    await traffic.tick(100)
+    await env.close_pass()
+    traffic.check()
+    check_baskets(env)
+    await check_legs(env, legs)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_scrub_marks_undo(dut):
+    """A kill's undo walk is marked when formed after the read, whether the read comes before the kill,
+    between the kill and the undo, or after the undo is queued."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    legs = [100, 101, 102, 103]
+    for leg in legs[:3]:
+        lists.add(leg, leg - 100, 3 + leg, critical=1)
+    for basket in range(8, 48):
+        lists.add(103, basket, 11)
+    await configure(env, legs, lists)
+    traffic = MarkedTraffic(env)
+    for leg in legs:
+        await traffic.tick(leg)
+
+    # Read before the kill: the read sees the buffered price and the undo is marked
+    await env.open_pass(7)
+    env.set_slot(1, SLOT_SPEC)
+    buffered = await traffic.spec_tick(100, 1)
+    view = await env.scrub_read(100)
+    assert view == view_of(buffered, slot=1), f"view before the kill {view}"
+    env.set_slot(1, SLOT_KILL)
+    traffic.formed(WALK_UNDO, 100)
+    await env.settle()
+    env.set_slot(1, SLOT_FREE)
+
+    # Read between the kill and the undo: a full walk queue holds the undo, not the read
+    await env.open_pass(8)
+    env.set_slot(2, SLOT_SPEC)
+    buffered = await traffic.spec_tick(101, 2)
+    await traffic.fill_queue(103, 4)
+    env.set_slot(2, SLOT_KILL)
+    await env.cycles(12)
+    assert dut.u_leg.u_buffer.resolving_q.value.to_unsigned() == 0, "the undo issued without walk queue room"
+    view = await env.scrub_read(101)
+    dut._log.info("read between kill and undo waited %d cycles", env.read_waited)
+    assert view == view_of(buffered, slot=2), f"view between kill and undo {view}"
+    traffic.formed(WALK_UNDO, 101)
+    env.stall_until = 0
+    await env.settle()
+    env.set_slot(2, SLOT_FREE)
+
+    # Read while the queued undo waits to be taken: the read sees the committed price, the undo is unmarked
+    await env.open_pass(9)
+    env.set_slot(3, SLOT_SPEC)
+    await traffic.spec_tick(102, 3)
+    await traffic.fill_queue(103, 3)
+    env.set_slot(3, SLOT_KILL)
+    traffic.formed(WALK_UNDO, 102)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+        if dut.u_leg.u_buffer.pending_q.value.to_unsigned() != 0:
+            break
+    else:
+        raise Watchdog("undo not queued")
+    view = await env.scrub_read(102)
+    assert dut.u_leg.u_buffer.pending_q.value.to_unsigned() != 0, "the undo left before the read"
+    assert view == view_of(env.model.leg(102)), f"view with the undo queued {view}"
+    env.stall_until = 0
+    await env.settle()
+    env.set_slot(3, SLOT_FREE)
+
+    # Kill offered with the read: the undo goes first and stays unmarked
+    await env.open_pass(10)
+    env.set_slot(4, SLOT_SPEC)
+    await traffic.spec_tick(100, 4)
+    env.set_slot(4, SLOT_KILL)
+    traffic.formed(WALK_UNDO, 100)
+    view = await env.scrub_read(100, align=True)
+    assert view == view_of(env.model.leg(100)), f"view behind the undo {view}"
+    await env.settle()
+    env.set_slot(4, SLOT_FREE)
+    await traffic.tick(100)
+    await env.close_pass()
+    traffic.check()
+    assert env.event_count("UNDO") == 4
+    check_baskets(env)
+    await check_legs(env, legs)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_scrub_marks_scanner(dut):
+    """The scanner's status walks are marked when their leg is at or below the cursor."""
+    env = SliceEnv(dut)
+    await env.start(prescale=0)
+    lists = Lists()
+    legs = [200, 201, 240]
+    for leg in legs:
+        lists.add(leg, leg - 200, 4, critical=1)
+    await configure(env, legs, lists, stale_limit=200)
+    traffic = MarkedTraffic(env)
+    for leg in legs:
+        await traffic.tick(leg)
+    await env.open_pass(11)
+    await env.scrub_read(201)
+    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < 200, "setup too slow for the scanner"
+    for leg in (200, 240):
+        env.model.leg(leg).stale = 1
+        env.model.leg(leg).counted_fresh = 0
+    traffic.formed(WALK_STATUS, 200)
+    traffic.formed(WALK_STATUS, 201)
+    traffic.formed(WALK_STATUS, 240)
+    env.model.leg(201).stale = 1
+    env.model.leg(201).counted_fresh = 0
+    while dut.u_leg.u_scanner.scan_leg.value.to_unsigned() <= 240:
+        await RisingEdge(dut.clk)
+    await env.settle()
+    await env.close_pass()
+    traffic.check()
+    assert [w["fresh"] for w in env.walks if w["kind"] == WALK_STATUS] == [FRESH_LOSS] * 3
+    check_baskets(env)
