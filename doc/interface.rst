@@ -590,6 +590,11 @@ leg's fresh state no longer matches its counted-fresh flag, a status-only walk i
 entry leave the buffer and a stalled record of that leg proceed, so every bank sees a leg's undo before the leg's next
 walk. Records of a killed slot that reach leg state later are dropped (``KILLED``).
 
+Scrub reads share the slice's leg pipeline with records, verdicts, host commands and the scanner, so a read sees
+every change that entered the pipeline before it and none that entered after. A read of a buffered leg returns the
+buffered values and their slot, also while a record of another slot is stalled behind the entry. Once the undo walk
+of a killed entry is queued, a read returns the committed values.
+
 Walks
 -----
 
