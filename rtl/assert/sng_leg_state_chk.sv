@@ -72,6 +72,16 @@ module sng_leg_state_chk
   logic [         LEG_W-1:0]            seen_max_q;
   logic                                 push_seen;
   logic                                 push_covered;
+  logic                                 other_slot_entry;
+  logic                                 read_answered;
+  logic                                 read_in_time;
+  logic                                 mark_after_read;
+  logic                                 mark_in_pass;
+  logic                                 mark_covered;
+  logic                                 undo_at_pending;
+  logic                                 undo_at_release;
+  logic                                 undo_not_freed;
+  logic                                 tick_waits;
 
   // Follow the read handshake to the answer
   assign read_fire = scrub_req_valid && scrub_req_ready;
@@ -130,13 +140,18 @@ module sng_leg_state_chk
 
   // Find two entries of one leg, or a tick pushed while its leg waits for its undo to be taken
   always_comb begin
-    duplicate_leg = 1'b0;
-    pending_tick  = 1'b0;
+    duplicate_leg    = 1'b0;
+    pending_tick     = 1'b0;
+    other_slot_entry = 1'b0;
     for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
       for (int unsigned j = i + 1; j < SPEC_ENTRIES; j++) begin
         if (entry_valid[i] && entry_valid[j] && entry_leg[i] == entry_leg[j]) begin
           duplicate_leg = 1'b1;
         end
+      end
+      if (entry_valid[i] && entry_leg[i] == rec_leg && !(rec_spec && rec_slot == entry_slot[i] &&
+          !entry_pending[i] && !entry_resolving[i])) begin
+        other_slot_entry = 1'b1;
       end
       if (push && push_kind == WALK_TICK && entry_valid[i] && entry_pending[i] &&
           entry_leg[i] == push_leg) begin
@@ -144,6 +159,31 @@ module sng_leg_state_chk
       end
     end
   end
+
+  // Invariants as single expressions, so that a proof can assert them as they are.
+  // A read is answered exactly three cycles after it is taken, and a waiting read is forced in time.
+  assign read_answered = scrub_rsp_valid == read_fire_q[READ_LATENCY-1];
+  assign read_in_time = !scrub_req_valid || read_waited_q <= READ_WAIT_W'(READ_WAIT_MAX);
+
+  // A walk formed after the read of its leg is marked with the pass, and a mark needs a read at or above
+  assign mark_after_read = !(push && pass_live && push_seen) ||
+      (push_mark.valid && push_mark.pass == scrub_pass);
+  assign mark_in_pass = !(push && push_mark.valid) ||
+      (pass_live && push_covered && push_mark.pass == scrub_pass);
+  assign mark_covered = !(push && pass_live && push_covered) || push_mark.valid;
+
+  // An entry waits only once its undo is queued, leaves only as that undo is taken, and a walked
+  // entry of a killed slot never leaves without one
+  assign undo_at_pending = !pending_valid ||
+      (push && push_kind == WALK_UNDO && push_leg == entry_leg[pending_index]);
+  assign undo_at_release = !release_valid ||
+      (walk_valid && walk_ready && walk.kind == WALK_UNDO && walk.leg == entry_leg[release_index]);
+  assign undo_not_freed = !free_valid ||
+      !(entry_walked[free_index] && slot_state[entry_slot[free_index]] == SLOT_KILL);
+
+  // No tick of a leg issues while an entry of the leg, or one being taken, belongs to another slot
+  assign tick_waits = !(grant_rec && !rec_killed) || (!other_slot_entry &&
+      !(alloc_valid && alloc_leg == rec_leg && !(rec_spec && rec_slot == alloc_slot)));
 
   // Handshakes
   a_walk_stable :
@@ -168,30 +208,25 @@ module sng_leg_state_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_req_valid && scrub_req_ready |-> ##3 scrub_rsp_valid);
 
-  a_scrub_answer_asked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_rsp_valid |-> read_fire_q[READ_LATENCY-1]);
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) read_answered);
 
   a_no_read_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_req_ready |-> init_done && scrub_req_valid);
 
-  a_read_forced :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_req_valid |-> read_waited_q <= READ_WAIT_W'(READ_WAIT_MAX));
+  a_read_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) read_in_time);
 
   // Capture marks of the scrub pass
   a_mark_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push && pass_live && push_seen |-> push_mark.valid && push_mark.pass == scrub_pass);
+  assert property (@(posedge clk) disable iff (!rst_n) mark_after_read);
 
-  a_mark_within_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push && push_mark.valid |-> pass_live && push_covered && push_mark.pass == scrub_pass);
+  a_mark_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_in_pass);
 
-  a_mark_at_or_below_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push && pass_live && push_covered |-> push_mark.valid);
+  a_mark_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_covered);
 
   // Speculation buffer
   a_one_entry_per_leg :
@@ -204,33 +239,19 @@ module sng_leg_state_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid |-> entry_valid[release_index] && entry_pending[release_index]);
 
-  // An undo is queued when its entry starts to wait, and the entry leaves only as that walk is taken
-  a_pending_with_undo :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pending_valid |-> push && push_kind == WALK_UNDO && push_leg == entry_leg[pending_index]);
+  a_undo_at_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) undo_at_pending);
 
-  a_release_with_undo :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid |-> walk_valid && walk_ready && walk.kind == WALK_UNDO &&
-      walk.leg == entry_leg[release_index]);
+  a_undo_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) undo_at_release);
 
-  a_no_free_after_walk_kill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    free_valid |-> !(entry_walked[free_index] && slot_state[entry_slot[free_index]] == SLOT_KILL));
+  a_undo_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) undo_not_freed);
 
-  // A record of another slot waits while the write stage takes the entry of its leg
-  a_tick_waits_for_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    grant_rec && !rec_killed && alloc_valid && alloc_leg == rec_leg |-> rec_spec &&
-      rec_slot == alloc_slot);
+  a_tick_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) tick_waits);
 
   for (genvar i = 0; i < SPEC_ENTRIES; i++) begin : g_entry
-    // A record of another slot waits while its leg is buffered
-    a_tick_waits_for_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      grant_rec && !rec_killed && entry_valid[i] && entry_leg[i] == rec_leg |-> rec_spec &&
-        rec_slot == entry_slot[i] && !entry_pending[i] && !entry_resolving[i]);
-
     a_leave_after_undo :
     assert property (@(posedge clk) disable iff (!rst_n)
       entry_valid[i] && entry_walked[i] && slot_state[entry_slot[i]] == SLOT_KILL ##1 !entry_valid[i]
