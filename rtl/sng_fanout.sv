@@ -292,6 +292,7 @@ module sng_fanout
         .fresh     (read_walk_q.fresh),
         .order     (read_walk_q.order),
         .slot_first(read_walk_q.slot_first),
+        .mark      (read_walk_q.mark),
         .d_bid     (read_walk_q.d_bid),
         .d_ask     (read_walk_q.d_ask),
         .etf_bid   (read_walk_q.etf_bid),

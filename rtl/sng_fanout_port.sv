@@ -13,6 +13,7 @@ module sng_fanout_port
     input fresh_change_e               fresh,
     input order_t                      order,
     input logic                        slot_first,
+    input mark_t                       mark,
     input logic signed   [DELTA_W-1:0] d_bid,
     input logic signed   [DELTA_W-1:0] d_ask,
     input logic signed   [PRICE_W-1:0] etf_bid,
@@ -86,6 +87,7 @@ module sng_fanout_port
     meta.etf        = entry.etf;
     meta.order      = order;
     meta.slot_first = slot_first;
+    meta.mark       = mark;
     case (kind)
       WALK_UNDO:   meta.kind = UPD_UNDO;
       WALK_STATUS: meta.kind = UPD_STATUS;

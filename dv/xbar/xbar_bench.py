@@ -101,6 +101,8 @@ class XbarBench:
             epoch=epoch,
             tag=rng.getrandbits(8),
             slot_first=rng.getrandbits(1),
+            mark_valid=rng.getrandbits(1),
+            mark_pass=rng.getrandbits(4),
         )
         return Item(value, port, bank, seq, epoch)
 

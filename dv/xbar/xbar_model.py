@@ -26,6 +26,8 @@ UPD_FIELDS = [
     ("epoch", 2),
     ("tag", 8),
     ("slot_first", 1),
+    ("mark_valid", 1),
+    ("mark_pass", 4),
 ]
 UPD_W = sum(width for _, width in UPD_FIELDS)
 UPD_MASK = (1 << UPD_W) - 1
