@@ -8,25 +8,20 @@ module sng_bg_arb
     input logic    clk,
     input logic    rst_n,
     sng_bg_if.bank regs,
-    sng_bg_if.bank scrub,
     sng_bg_if.bank nav,
     sng_bg_if.host bank
 );
 
-  // Grants rotate register block, scrubber, publisher, starting after the last one granted. The bank
-  // answers every request once and in order, so a queue of requester numbers steers the responses.
-  localparam int unsigned CLIENTS = 3;
-  localparam int unsigned CLIENT_W = 2;
+  // Grants alternate between the register block and the publisher. The bank answers every request once
+  // and in order, so a queue of requester numbers steers the responses.
   localparam int unsigned PTR_W = (RSP_DEPTH > 1) ? $clog2(RSP_DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(RSP_DEPTH + 1);
 
-  typedef enum logic [CLIENT_W-1:0] {
-    CLIENT_REGS  = 2'd0,
-    CLIENT_SCRUB = 2'd1,
-    CLIENT_NAV   = 2'd2
+  typedef enum logic {
+    CLIENT_REGS = 1'b0,
+    CLIENT_NAV  = 1'b1
   } client_e;
 
-  logic    [  CLIENTS-1:0] want;
   client_e                 pick;
   client_e                 sel;
   client_e                 last_q;
@@ -42,63 +37,45 @@ module sng_bg_arb
   logic    [  COUNT_W-1:0] owner_count_q;
   client_e                 owner;
 
-  assign want = {nav.req_valid, scrub.req_valid, regs.req_valid};
-
-  // Pick the first requester after the last grant
+  // Pick the other requester when both ask
   always_comb begin
-    unique case (last_q)
-      CLIENT_REGS: begin
-        if (want[CLIENT_SCRUB]) pick = CLIENT_SCRUB;
-        else if (want[CLIENT_NAV]) pick = CLIENT_NAV;
-        else pick = CLIENT_REGS;
-      end
-      CLIENT_SCRUB: begin
-        if (want[CLIENT_NAV]) pick = CLIENT_NAV;
-        else if (want[CLIENT_REGS]) pick = CLIENT_REGS;
-        else pick = CLIENT_SCRUB;
-      end
-      default: begin
-        if (want[CLIENT_REGS]) pick = CLIENT_REGS;
-        else if (want[CLIENT_SCRUB]) pick = CLIENT_SCRUB;
-        else pick = CLIENT_NAV;
-      end
-    endcase
+    if (regs.req_valid && nav.req_valid) begin
+      pick = (last_q == CLIENT_REGS) ? CLIENT_NAV : CLIENT_REGS;
+    end else if (nav.req_valid) begin
+      pick = CLIENT_NAV;
+    end else begin
+      pick = CLIENT_REGS;
+    end
   end
 
   // Keep a waiting request on the bank until it is taken, and take none while in reset
   assign sel  = hold_q ? hold_sel_q : pick;
   assign room = owner_count_q < COUNT_W'(RSP_DEPTH);
+
   always_comb begin
-    unique case (sel)
-      CLIENT_REGS: begin
-        bank.req_valid = active_q && room && want[CLIENT_REGS];
-        bank.req = regs.req;
-      end
-      CLIENT_SCRUB: begin
-        bank.req_valid = active_q && room && want[CLIENT_SCRUB];
-        bank.req = scrub.req;
-      end
-      default: begin
-        bank.req_valid = active_q && room && want[CLIENT_NAV];
-        bank.req = nav.req;
-      end
-    endcase
+    if (sel == CLIENT_NAV) begin
+      bank.req_valid = active_q && room && nav.req_valid;
+      bank.req       = nav.req;
+    end else begin
+      bank.req_valid = active_q && room && regs.req_valid;
+      bank.req       = regs.req;
+    end
   end
+
   assign grant = bank.req_valid && bank.req_ready;
 
   assign regs.req_ready = grant && (sel == CLIENT_REGS);
-  assign scrub.req_ready = grant && (sel == CLIENT_SCRUB);
   assign nav.req_ready = grant && (sel == CLIENT_NAV);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_q <= CLIENT_NAV;
-      active_q <= 1'b0;
-      hold_q <= 1'b0;
+      last_q     <= CLIENT_NAV;
+      active_q   <= 1'b0;
+      hold_q     <= 1'b0;
       hold_sel_q <= CLIENT_REGS;
     end else begin
-      active_q <= 1'b1;
-      hold_q <= bank.req_valid && !bank.req_ready;
+      active_q   <= 1'b1;
+      hold_q     <= bank.req_valid && !bank.req_ready;
       hold_sel_q <= sel;
       if (grant) begin
         last_q <= sel;
@@ -109,8 +86,8 @@ module sng_bg_arb
   // Queue the owner of every request in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owner_wr_q <= '0;
-      owner_rd_q <= '0;
+      owner_wr_q    <= '0;
+      owner_rd_q    <= '0;
       owner_count_q <= '0;
     end else begin
       if (grant) begin
@@ -130,12 +107,10 @@ module sng_bg_arb
   end
 
   // Return each response to its requester
-  assign owner = owner_q[owner_rd_q];
+  assign owner          = owner_q[owner_rd_q];
   assign regs.rsp_valid = bank.rsp_valid && (owner == CLIENT_REGS);
-  assign scrub.rsp_valid = bank.rsp_valid && (owner == CLIENT_SCRUB);
-  assign nav.rsp_valid = bank.rsp_valid && (owner == CLIENT_NAV);
-  assign regs.rsp = bank.rsp;
-  assign scrub.rsp = bank.rsp;
-  assign nav.rsp = bank.rsp;
+  assign nav.rsp_valid  = bank.rsp_valid && (owner == CLIENT_NAV);
+  assign regs.rsp       = bank.rsp;
+  assign nav.rsp        = bank.rsp;
 
 endmodule

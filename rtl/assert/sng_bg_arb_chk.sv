@@ -5,12 +5,11 @@ module sng_bg_arb_chk
 (
     input logic          clk,
     input logic          rst_n,
-    input logic    [2:0] client_valid,
-    input logic    [2:0] client_ready,
+    input logic    [1:0] client_valid,
+    input logic    [1:0] client_ready,
     input bg_req_t       regs_req,
-    input bg_req_t       scrub_req,
     input bg_req_t       nav_req,
-    input logic    [2:0] client_rsp_valid,
+    input logic    [1:0] client_rsp_valid,
     input logic          bank_req_valid,
     input logic          bank_req_ready,
     input bg_req_t       bank_req,
@@ -26,10 +25,8 @@ module sng_bg_arb_chk
   // Requesters hold a request until it is taken
   a_regs_hold :
   assert property (client_valid[0] && !client_ready[0] |=> client_valid[0] && $stable(regs_req));
-  a_scrub_hold :
-  assert property (client_valid[1] && !client_ready[1] |=> client_valid[1] && $stable(scrub_req));
   a_nav_hold :
-  assert property (client_valid[2] && !client_ready[2] |=> client_valid[2] && $stable(nav_req));
+  assert property (client_valid[1] && !client_ready[1] |=> client_valid[1] && $stable(nav_req));
 
   // The bank sees a waiting request unchanged
   a_bank_hold :
@@ -56,12 +53,11 @@ endmodule
 bind sng_bg_arb sng_bg_arb_chk u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .client_valid    ({nav.req_valid, scrub.req_valid, regs.req_valid}),
-    .client_ready    ({nav.req_ready, scrub.req_ready, regs.req_ready}),
+    .client_valid    ({nav.req_valid, regs.req_valid}),
+    .client_ready    ({nav.req_ready, regs.req_ready}),
     .regs_req        (regs.req),
-    .scrub_req       (scrub.req),
     .nav_req         (nav.req),
-    .client_rsp_valid({nav.rsp_valid, scrub.rsp_valid, regs.rsp_valid}),
+    .client_rsp_valid({nav.rsp_valid, regs.rsp_valid}),
     .bank_req_valid  (bank.req_valid),
     .bank_req_ready  (bank.req_ready),
     .bank_req        (bank.req),
