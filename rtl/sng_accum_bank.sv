@@ -10,7 +10,7 @@ module sng_accum_bank
     input  logic             rst_n,
            sng_ctl_if.unit   ctl,
            sng_stream_if.dst upd_in,
-           sng_stream_if.dst fix_in,
+           sng_fix_if.bank   fix,
            sng_bg_if.bank    bg,
            sng_stream_if.src eval_out,
            sng_drain_if.unit drain,
@@ -22,12 +22,12 @@ module sng_accum_bank
   localparam int unsigned BG_WAIT_W = $clog2(BG_WAIT_LIMIT + 1);
 
   upd_t    upd;
-  fix_t    fix;
+  fix_t    fix_req;
   bg_req_t bg_req;
 
-  assign upd    = upd_in.data;
-  assign fix    = fix_in.data;
-  assign bg_req = bg.req;
+  assign upd     = upd_in.data;
+  assign fix_req = fix.req;
+  assign bg_req  = bg.req;
 
   // Reset sweep
   logic [ROW_W-1:0] sweep_row;
@@ -69,12 +69,12 @@ module sng_accum_bank
 
   assign bg_force = (bg_wait == BG_WAIT_W'(BG_WAIT_LIMIT));
 
-  assign upd_in.ready = init_done && advance && !bg_force && !(fix_in.valid && fix_turn);
-  assign fix_in.ready = init_done && advance && !bg_force && (fix_turn || !upd_in.valid);
-  assign bg.req_ready = init_done && advance && (bg_force || (!upd_in.valid && !fix_in.valid));
+  assign upd_in.ready = init_done && advance && !bg_force && !(fix.req_valid && fix_turn);
+  assign fix.req_ready = init_done && advance && !bg_force && (fix_turn || !upd_in.valid);
+  assign bg.req_ready = init_done && advance && (bg_force || (!upd_in.valid && !fix.req_valid));
 
   assign upd_take = upd_in.valid && upd_in.ready;
-  assign fix_take = fix_in.valid && fix_in.ready;
+  assign fix_take = fix.req_valid && fix.req_ready;
   assign bg_take = bg.req_valid && bg.req_ready;
 
   always_ff @(posedge clk) begin
@@ -102,12 +102,7 @@ module sng_accum_bank
   always_comb begin
     in_op = '0;
     if (bg_take) begin
-      unique case (bg_req.op)
-        BG_READ:         in_op.op = OP_READ;
-        BG_READ_UNTOUCH: in_op.op = OP_READ_UNTOUCH;
-        BG_INIT:         in_op.op = OP_INIT;
-        default:         in_op.op = OP_SET_REBUILD;
-      endcase
+      in_op.op             = (bg_req.op == BG_INIT) ? OP_INIT : OP_READ;
       in_op.basket         = {bg_req.row, BANK_W'(BANK)};
       in_op.d_nav_bid      = ACC_W'($signed(bg_req.cash));
       in_op.d_nav_ask      = ACC_W'($signed(bg_req.cash));
@@ -115,19 +110,24 @@ module sng_accum_bank
       in_op.rebuilding     = bg_req.rebuilding;
       in_op.order.epoch    = ctl.epoch;
     end else if (fix_take) begin
-      in_op.op             = OP_FIX;
+      unique case (fix_req.op)
+        FIX_OPEN:  in_op.op = OP_OPEN;
+        FIX_CHECK: in_op.op = OP_CHECK;
+        default:   in_op.op = OP_ABORT;
+      endcase
       in_op.kind           = UPD_FIX;
-      in_op.basket         = fix.basket;
-      in_op.d_nav_bid      = fix.d_nav_bid;
-      in_op.d_nav_ask      = fix.d_nav_ask;
-      in_op.d_coverage     = fix.d_coverage;
-      in_op.d_bad_critical = fix.d_bad_critical;
-      in_op.etf_write      = fix.etf_write;
-      in_op.etf_scaled_bid = fix.etf_scaled_bid;
-      in_op.etf_scaled_ask = fix.etf_scaled_ask;
-      in_op.etf_raw_bid    = fix.etf_raw_bid;
-      in_op.etf_raw_ask    = fix.etf_raw_ask;
-      in_op.rebuild_clear  = fix.rebuild_clear;
+      in_op.basket         = fix_req.basket;
+      in_op.pass           = fix_req.pass;
+      in_op.swap           = fix_req.swap;
+      in_op.d_nav_bid      = fix_req.nav_bid;
+      in_op.d_nav_ask      = fix_req.nav_ask;
+      in_op.d_coverage     = fix_req.coverage;
+      in_op.d_bad_critical = fix_req.bad_critical;
+      in_op.etf_scaled_bid = fix_req.etf_scaled_bid;
+      in_op.etf_scaled_ask = fix_req.etf_scaled_ask;
+      in_op.etf_raw_bid    = fix_req.etf_raw_bid;
+      in_op.etf_raw_ask    = fix_req.etf_raw_ask;
+      in_op.slot_count     = fix_req.slot_count;
       in_op.order.epoch    = ctl.epoch;
     end else begin
       in_op.op             = OP_UPDATE;
@@ -137,6 +137,7 @@ module sng_accum_bank
       in_op.d_bad_critical = CRIT_W'($signed(upd.crit));
       in_op.order          = upd.order;
       in_op.slot_first     = upd.slot_first;
+      in_op.mark           = upd.mark;
       // ETF entries overwrite the quote fields and leave the NAV alone
       if (upd.etf) begin
         in_op.etf_write      = (upd.kind == UPD_TICK) || (upd.kind == UPD_UNDO);
@@ -221,34 +222,49 @@ module sng_accum_bank
 
   // Per-basket flags
   logic     [BANK_ROWS-1:0][SLOTS-1:0] slot_mask;
-  logic     [BANK_ROWS-1:0]            touched;
   logic     [BANK_ROWS-1:0]            rebuilding;
   logic     [    SLOTS-1:0]            mask_now;
   acc_row_t                            next_row;
   logic     [    SLOTS-1:0]            next_mask;
   logic     [    SLOTS-1:0]            next_pending;
-  logic                                next_touched;
   logic                                next_rebuilding;
 
   assign mask_now = slot_mask[p1_row] & ~ctl.slot_release;
+
+  // Open pass and its capture row
+  logic                    capturing_q;
+  logic     [BASKET_W-1:0] pass_basket_q;
+  logic     [  PASS_W-1:0] pass_q;
+  capture_t                capture_q;
+  capture_t                next_capture;
+  logic                    pass_match;
+  logic                    capture_hit;
+  logic                    check_hit;
+  logic                    mismatch;
+
+  assign pass_match  = capturing_q && (p1_op.basket == pass_basket_q);
+  assign capture_hit = pass_match && p1_op.mark.valid && (p1_op.mark.pass == pass_q);
+  assign check_hit   = pass_match && (p1_op.pass == pass_q);
 
   sng_accum_update u_update (
       .op            (p1_op),
       .row_in        (current),
       .mask_in       (mask_now),
-      .touched_in    (touched[p1_row]),
       .rebuilding_in (rebuilding[p1_row]),
+      .capture_hit   (capture_hit),
+      .check_hit     (check_hit),
+      .capture_in    (capture_q),
       .row_out       (next_row),
       .mask_out      (next_mask),
       .pending_out   (next_pending),
-      .touched_out   (next_touched),
-      .rebuilding_out(next_rebuilding)
+      .rebuilding_out(next_rebuilding),
+      .capture_out   (next_capture),
+      .mismatch      (mismatch)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_mask  <= '0;
-      touched    <= '0;
       rebuilding <= '0;
     end else begin
       for (int row = 0; row < BANK_ROWS; row++) begin
@@ -256,9 +272,36 @@ module sng_accum_bank
       end
       if (p1_valid && advance) begin
         slot_mask[p1_row]  <= next_mask;
-        touched[p1_row]    <= next_touched;
         rebuilding[p1_row] <= next_rebuilding;
       end
+    end
+  end
+
+  // A pass captures from its open until its check or abort
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capturing_q   <= 1'b0;
+      pass_basket_q <= '0;
+      pass_q        <= '0;
+    end else if (p1_valid && advance) begin
+      unique case (p1_op.op)
+        OP_OPEN: begin
+          capturing_q   <= 1'b1;
+          pass_basket_q <= p1_op.basket;
+          pass_q        <= p1_op.pass;
+        end
+        OP_CHECK, OP_ABORT: begin
+          capturing_q <= 1'b0;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid && advance) begin
+      capture_q <= next_capture;
     end
   end
 
@@ -273,17 +316,19 @@ module sng_accum_bank
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      p2.evaluate     <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_FIX);
-      p2.background   <= (p1_op.op != OP_UPDATE) && (p1_op.op != OP_FIX);
-      p2.write        <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_FIX) || (p1_op.op == OP_INIT);
-      p2.kind         <= p1_op.kind;
-      p2.basket       <= p1_op.basket;
-      p2.order        <= p1_op.order;
-      p2.row          <= next_row;
-      p2.slot_mask    <= next_mask;
+      p2.evaluate <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK);
+      p2.background <= (p1_op.op == OP_READ) || (p1_op.op == OP_INIT);
+      p2.write <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_INIT);
+      p2.fix <= (p1_op.op == OP_OPEN) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_ABORT);
+      p2.fix_op       <= (p1_op.op == OP_OPEN) ? FIX_OPEN : (p1_op.op == OP_CHECK) ? FIX_CHECK : FIX_ABORT;
+      p2.mismatch <= (p1_op.op == OP_CHECK) && mismatch;
+      p2.kind <= p1_op.kind;
+      p2.basket <= p1_op.basket;
+      p2.order <= p1_op.order;
+      p2.row <= next_row;
+      p2.slot_mask <= next_mask;
       p2.slot_pending <= next_pending;
-      p2.touched      <= touched[p1_row];
-      p2.rebuilding   <= next_rebuilding;
+      p2.rebuilding <= next_rebuilding;
     end
   end
 
@@ -332,17 +377,21 @@ module sng_accum_bank
     bg.rsp_valid      = p2_valid && p2.background;
     bg.rsp.row        = p2.row;
     bg.rsp.slot_mask  = p2.slot_mask;
-    bg.rsp.touched    = p2.touched;
     bg.rsp.rebuilding = p2.rebuilding;
   end
+
+  // Pass command answers, one per command as it leaves the pipeline
+  assign fix.done_valid    = p2_valid && p2.fix && advance;
+  assign fix.done.op       = p2.fix_op;
+  assign fix.done.mismatch = p2.mismatch;
 
   // Work held per epoch
   always_comb begin
     drain.busy = '0;
-    if (p0_valid && (p0_op.op == OP_UPDATE || p0_op.op == OP_FIX)) begin
+    if (p0_valid && (p0_op.op == OP_UPDATE || p0_op.op == OP_CHECK)) begin
       drain.busy[p0_op.order.epoch] = 1'b1;
     end
-    if (p1_valid && (p1_op.op == OP_UPDATE || p1_op.op == OP_FIX)) begin
+    if (p1_valid && (p1_op.op == OP_UPDATE || p1_op.op == OP_CHECK)) begin
       drain.busy[p1_op.order.epoch] = 1'b1;
     end
     if (p2_valid && p2.evaluate) begin

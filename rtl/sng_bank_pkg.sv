@@ -5,46 +5,68 @@ package sng_bank_pkg;
   import sng_pkg::*;
 
   typedef enum logic [2:0] {
-    OP_UPDATE       = 3'd0,
-    OP_FIX          = 3'd1,
-    OP_READ         = 3'd2,
-    OP_READ_UNTOUCH = 3'd3,
-    OP_INIT         = 3'd4,
-    OP_SET_REBUILD  = 3'd5
+    OP_UPDATE = 3'd0,
+    OP_READ   = 3'd1,
+    OP_INIT   = 3'd2,
+    OP_OPEN   = 3'd3,
+    OP_CHECK  = 3'd4,
+    OP_ABORT  = 3'd5
   } bank_op_e;
 
-  // One access of the read-modify-write pipeline, in a form common to updates, fixes and background requests
+  // One access of the read-modify-write pipeline, in a form common to updates, pass commands and background
+  // requests. A check carries the recomputed row in the delta fields.
   typedef struct packed {
-    bank_op_e                   op;
-    upd_kind_e                  kind;
-    logic [BASKET_W-1:0]        basket;
-    logic [ACC_W-1:0]           d_nav_bid;
-    logic [ACC_W-1:0]           d_nav_ask;
-    logic [COV_W-1:0]           d_coverage;
-    logic [CRIT_W-1:0]          d_bad_critical;
-    logic                       etf_write;
-    logic signed [SCALED_W-1:0] etf_scaled_bid;
-    logic signed [SCALED_W-1:0] etf_scaled_ask;
-    logic signed [PRICE_W-1:0]  etf_raw_bid;
-    logic signed [PRICE_W-1:0]  etf_raw_ask;
-    logic                       rebuilding;
-    logic                       rebuild_clear;
-    order_t                     order;
-    logic                       slot_first;
+    bank_op_e                         op;
+    upd_kind_e                        kind;
+    logic [BASKET_W-1:0]              basket;
+    logic [ACC_W-1:0]                 d_nav_bid;
+    logic [ACC_W-1:0]                 d_nav_ask;
+    logic [COV_W-1:0]                 d_coverage;
+    logic [CRIT_W-1:0]                d_bad_critical;
+    logic                             etf_write;
+    logic signed [SCALED_W-1:0]       etf_scaled_bid;
+    logic signed [SCALED_W-1:0]       etf_scaled_ask;
+    logic signed [PRICE_W-1:0]        etf_raw_bid;
+    logic signed [PRICE_W-1:0]        etf_raw_ask;
+    logic                             rebuilding;
+    order_t                           order;
+    logic                             slot_first;
+    mark_t                            mark;
+    logic [PASS_W-1:0]                pass;
+    logic                             swap;
+    logic [SLOTS-1:0][SLOT_CNT_W-1:0] slot_count;
   } bank_op_t;
+
+  // Capture row of the open pass: the marked changes since the open
+  typedef struct packed {
+    logic [ACC_W-1:0]                 nav_bid_sum;
+    logic [ACC_W-1:0]                 nav_bid_carry;
+    logic [ACC_W-1:0]                 nav_ask_sum;
+    logic [ACC_W-1:0]                 nav_ask_carry;
+    logic [COV_W-1:0]                 coverage;
+    logic [CRIT_W-1:0]                bad_critical;
+    logic                             etf_written;
+    logic signed [SCALED_W-1:0]       etf_scaled_bid;
+    logic signed [SCALED_W-1:0]       etf_scaled_ask;
+    logic signed [PRICE_W-1:0]        etf_raw_bid;
+    logic signed [PRICE_W-1:0]        etf_raw_ask;
+    logic [SLOTS-1:0][SLOT_CNT_W-1:0] slot_change;
+  } capture_t;
 
   // Result of one access, written back and sent on
   typedef struct packed {
     logic                evaluate;
     logic                background;
     logic                write;
+    logic                fix;
+    fix_op_e             fix_op;
+    logic                mismatch;
     upd_kind_e           kind;
     logic [BASKET_W-1:0] basket;
     order_t              order;
     acc_row_t            row;
     logic [SLOTS-1:0]    slot_mask;
     logic [SLOTS-1:0]    slot_pending;
-    logic                touched;
     logic                rebuilding;
   } bank_result_t;
 

@@ -1,9 +1,10 @@
 """Accumulator bank reference model, exact in Python integers."""
 
+import copy
 from dataclasses import dataclass, field
 
-from bank_types import (ACC_BITS, COV_BITS, CRIT_BITS, SLOT_COUNT_BITS, SLOTS, UPD_TICK, UPD_UNDO, UPD_FIX,
-                        BG_READ_UNTOUCH, BG_INIT, BG_SET_REBUILD, to_signed, to_unsigned)
+from bank_types import (ACC_BITS, BG_INIT, COV_BITS, CRIT_BITS, FIX_ABORT, FIX_CHECK, FIX_OPEN, SLOT_COUNT_BITS,
+                        SLOTS, UPD_FIX, UPD_TICK, UPD_UNDO, slot_counts, to_signed, to_unsigned)
 
 ROWS = 128
 BANKS = 8
@@ -21,11 +22,13 @@ class Basket:
     bad_critical: int = 0
     counts: list = field(default_factory=lambda: [0] * SLOTS)
     mask: int = 0
-    touched: bool = False
     rebuilding: bool = False
 
     def pending(self):
         return sum(1 << slot for slot in range(SLOTS) if (self.mask >> slot) & 1 and self.counts[slot])
+
+    def etf(self):
+        return (self.scaled_bid, self.scaled_ask, self.raw_bid, self.raw_ask)
 
     def evaluation(self, kind, basket, order):
         return {
@@ -33,10 +36,10 @@ class Basket:
             "basket": basket,
             "nav_bid": to_signed(self.nav_bid, ACC_BITS),
             "nav_ask": to_signed(self.nav_ask, ACC_BITS),
-            "etf_scaled_bid": to_unsigned(self.scaled_bid, 64),
-            "etf_scaled_ask": to_unsigned(self.scaled_ask, 64),
-            "etf_raw_bid": to_unsigned(self.raw_bid, 32),
-            "etf_raw_ask": to_unsigned(self.raw_ask, 32),
+            "etf_scaled_bid": self.scaled_bid,
+            "etf_scaled_ask": self.scaled_ask,
+            "etf_raw_bid": self.raw_bid,
+            "etf_raw_ask": self.raw_ask,
             "coverage": self.coverage,
             "bad_critical": self.bad_critical,
             "slot_mask": self.mask,
@@ -46,85 +49,156 @@ class Basket:
         }
 
 
+@dataclass
+class Capture:
+    """Changes of the pass basket made by marked updates since the open."""
+    nav_bid: int = 0
+    nav_ask: int = 0
+    coverage: int = 0
+    bad_critical: int = 0
+    etf_written: bool = False
+    etf: tuple = (0, 0, 0, 0)
+    slot_change: list = field(default_factory=lambda: [0] * SLOTS)
+
+
+def apply_update(row, upd):
+    """Apply one update to a basket and return its changes as a capture of one update."""
+    kind = upd["kind"]
+    order = upd["order"]
+    change = Capture()
+    prod_bid = to_signed(upd["prod_bid"], 65)
+    prod_ask = to_signed(upd["prod_ask"], 65)
+    if upd["etf"]:
+        if kind in (UPD_TICK, UPD_UNDO):
+            change.etf_written = True
+            change.etf = (to_unsigned(prod_bid, 64), to_unsigned(prod_ask, 64), to_unsigned(upd["raw_bid"], 32),
+                          to_unsigned(upd["raw_ask"], 32))
+            row.scaled_bid, row.scaled_ask, row.raw_bid, row.raw_ask = change.etf
+    else:
+        change.nav_bid = prod_bid
+        change.nav_ask = prod_ask
+        row.nav_bid = to_unsigned(row.nav_bid + prod_bid, ACC_BITS)
+        row.nav_ask = to_unsigned(row.nav_ask + prod_ask, ACC_BITS)
+    change.coverage = to_signed(upd["cov"], 33)
+    change.bad_critical = to_signed(upd["crit"], 2)
+    row.coverage = to_unsigned(row.coverage + change.coverage, COV_BITS)
+    row.bad_critical = to_unsigned(row.bad_critical + change.bad_critical, CRIT_BITS)
+    if order["spec"] or kind == UPD_UNDO:
+        slot = order["slot"]
+        if not (row.mask >> slot) & 1:
+            row.counts[slot] = 0
+        step = -1 if kind == UPD_UNDO else (1 if kind == UPD_TICK else 0)
+        step = step if upd.get("slot_first", 1) else 0
+        change.slot_change[slot] = step
+        row.counts[slot] = to_unsigned(row.counts[slot] + step, SLOT_COUNT_BITS)
+        row.mask |= 1 << slot
+    return change
+
+
 class BankModel:
     def __init__(self, bank):
         self.bank = bank
         self.rows = [Basket() for _ in range(ROWS)]
+        self.capturing = False
+        self.pass_basket = 0
+        self.pass_number = 0
+        self.capture = Capture()
+        self.captured = 0
 
     def row_of(self, basket):
         assert basket % BANKS == self.bank, f"basket {basket} is not in bank {self.bank}"
         return basket // BANKS
 
+    def snapshot(self, basket):
+        return copy.deepcopy(self.rows[self.row_of(basket)])
+
     def update(self, upd):
         """Apply one update and return the evaluation the bank must send."""
         row = self.rows[self.row_of(upd["basket"])]
-        kind = upd["kind"]
-        order = upd["order"]
-        prod_bid = to_signed(upd["prod_bid"], 65)
-        prod_ask = to_signed(upd["prod_ask"], 65)
-        if upd["etf"]:
-            if kind in (UPD_TICK, UPD_UNDO):
-                row.scaled_bid = to_signed(prod_bid, 64)
-                row.scaled_ask = to_signed(prod_ask, 64)
-                row.raw_bid = upd["raw_bid"]
-                row.raw_ask = upd["raw_ask"]
-        else:
-            row.nav_bid = to_unsigned(row.nav_bid + prod_bid, ACC_BITS)
-            row.nav_ask = to_unsigned(row.nav_ask + prod_ask, ACC_BITS)
-        row.coverage = to_unsigned(row.coverage + to_signed(upd["cov"], 33), COV_BITS)
-        row.bad_critical = to_unsigned(row.bad_critical + to_signed(upd["crit"], 2), CRIT_BITS)
-        if order["spec"] or kind == UPD_UNDO:
-            slot = order["slot"]
-            if not (row.mask >> slot) & 1:
-                row.counts[slot] = 0
-            step = -1 if kind == UPD_UNDO else (1 if kind == UPD_TICK else 0)
-            step = step if upd.get("slot_first", 1) else 0
-            row.counts[slot] = to_unsigned(row.counts[slot] + step, SLOT_COUNT_BITS)
-            row.mask |= 1 << slot
-        row.touched = True
-        return row.evaluation(kind, upd["basket"], order)
+        change = apply_update(row, upd)
+        mark = upd.get("mark", {"valid": 0, "pass": 0})
+        if self.capturing and upd["basket"] == self.pass_basket and mark["valid"] and \
+                mark["pass"] == self.pass_number:
+            capture = self.capture
+            capture.nav_bid = to_unsigned(capture.nav_bid + change.nav_bid, ACC_BITS)
+            capture.nav_ask = to_unsigned(capture.nav_ask + change.nav_ask, ACC_BITS)
+            capture.coverage = to_unsigned(capture.coverage + change.coverage, COV_BITS)
+            capture.bad_critical = to_unsigned(capture.bad_critical + change.bad_critical, CRIT_BITS)
+            if change.etf_written:
+                capture.etf_written = True
+                capture.etf = change.etf
+            for slot in range(SLOTS):
+                capture.slot_change[slot] = to_unsigned(capture.slot_change[slot] + change.slot_change[slot],
+                                                        SLOT_COUNT_BITS)
+            self.captured += 1
+        return row.evaluation(upd["kind"], upd["basket"], upd["order"])
 
-    def fix(self, fix, epoch):
-        row = self.rows[self.row_of(fix["basket"])]
-        row.nav_bid = to_unsigned(row.nav_bid + fix["d_nav_bid"], ACC_BITS)
-        row.nav_ask = to_unsigned(row.nav_ask + fix["d_nav_ask"], ACC_BITS)
-        row.coverage = to_unsigned(row.coverage + fix["d_coverage"], COV_BITS)
-        row.bad_critical = to_unsigned(row.bad_critical + fix["d_bad_critical"], CRIT_BITS)
-        if fix["etf_write"] and not row.touched:
-            row.scaled_bid = fix["etf_scaled_bid"]
-            row.scaled_ask = fix["etf_scaled_ask"]
-            row.raw_bid = fix["etf_raw_bid"]
-            row.raw_ask = fix["etf_raw_ask"]
-        if fix["rebuild_clear"]:
+    def fix(self, cmd, epoch):
+        """Apply one pass command and return the evaluation it makes (or None) and its answer."""
+        row = self.rows[self.row_of(cmd["basket"])]
+        op = cmd["op"]
+        if op == FIX_OPEN:
+            self.capturing = True
+            self.pass_basket = cmd["basket"]
+            self.pass_number = cmd["pass"]
+            self.capture = Capture()
+            if cmd.get("swap", 0):
+                row.rebuilding = True
+            return None, {"op": op, "mismatch": 0}
+        if op == FIX_ABORT:
+            self.capturing = False
+            return None, {"op": op, "mismatch": 0}
+        assert op == FIX_CHECK, f"unknown pass command {op}"
+        if self.capturing and cmd["basket"] == self.pass_basket and cmd["pass"] == self.pass_number:
+            held = self.capture
+        else:
+            held = Capture()
+        target_bid = to_unsigned(cmd["nav_bid"] + held.nav_bid, ACC_BITS)
+        target_ask = to_unsigned(cmd["nav_ask"] + held.nav_ask, ACC_BITS)
+        target_coverage = to_unsigned(cmd["coverage"] + held.coverage, COV_BITS)
+        target_critical = to_unsigned(cmd["bad_critical"] + held.bad_critical, CRIT_BITS)
+        if held.etf_written:
+            target_etf = held.etf
+        else:
+            target_etf = (to_unsigned(cmd["etf_scaled_bid"], 64), to_unsigned(cmd["etf_scaled_ask"], 64),
+                          to_unsigned(cmd["etf_raw_bid"], 32), to_unsigned(cmd["etf_raw_ask"], 32))
+        mismatch = (row.nav_bid, row.nav_ask, row.coverage, row.bad_critical, row.etf()) != \
+            (target_bid, target_ask, target_coverage, target_critical, target_etf)
+        swap = cmd.get("swap", 0)
+        if mismatch or swap:
+            row.nav_bid, row.nav_ask = target_bid, target_ask
+            row.coverage, row.bad_critical = target_coverage, target_critical
+            row.scaled_bid, row.scaled_ask, row.raw_bid, row.raw_ask = target_etf
+        if swap:
+            given = slot_counts(cmd.get("slot_count", 0))
+            for slot in range(SLOTS):
+                row.counts[slot] = to_unsigned(given[slot] + held.slot_change[slot], SLOT_COUNT_BITS)
+                if row.counts[slot]:
+                    row.mask |= 1 << slot
             row.rebuilding = False
+        self.capturing = False
         order = {"spec": 0, "slot": 0, "epoch": epoch, "tag": 0}
-        return row.evaluation(UPD_FIX, fix["basket"], order)
+        return row.evaluation(UPD_FIX, cmd["basket"], order), {"op": op, "mismatch": int(mismatch)}
 
     def background(self, req):
         """Apply one background request and return the response it must give."""
         row = self.rows[req["row"]]
-        touched_found = row.touched
-        op = req["op"]
-        if op == BG_READ_UNTOUCH:
-            row.touched = False
-        elif op == BG_INIT:
+        if req["op"] == BG_INIT:
             cash = to_unsigned(to_signed(req.get("cash", 0), 64), ACC_BITS)
-            self.rows[req["row"]] = row = Basket(nav_bid=cash, nav_ask=cash, bad_critical=req.get("bad_critical", 0),
-                                                 touched=True, rebuilding=bool(req.get("rebuilding", 0)))
-        elif op == BG_SET_REBUILD:
-            row.rebuilding = bool(req.get("rebuilding", 0))
+            self.rows[req["row"]] = row = Basket(nav_bid=cash, nav_ask=cash,
+                                                 bad_critical=to_unsigned(req.get("bad_critical", 0), CRIT_BITS),
+                                                 rebuilding=bool(req.get("rebuilding", 0)))
         return {
             "nav_bid": to_signed(row.nav_bid, ACC_BITS),
             "nav_ask": to_signed(row.nav_ask, ACC_BITS),
-            "etf_scaled_bid": to_unsigned(row.scaled_bid, 64),
-            "etf_scaled_ask": to_unsigned(row.scaled_ask, 64),
-            "etf_raw_bid": to_unsigned(row.raw_bid, 32),
-            "etf_raw_ask": to_unsigned(row.raw_ask, 32),
+            "etf_scaled_bid": row.scaled_bid,
+            "etf_scaled_ask": row.scaled_ask,
+            "etf_raw_bid": row.raw_bid,
+            "etf_raw_ask": row.raw_ask,
             "coverage": row.coverage,
             "bad_critical": row.bad_critical,
             "counts": list(row.counts),
             "slot_mask": row.mask,
-            "touched": int(touched_found),
             "rebuilding": int(row.rebuilding),
         }
 

@@ -5,27 +5,29 @@ module sng_bank_harness
 #(
     parameter int unsigned BANK = 3
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic [        2*SLOTS-1:0] slot_state,
-    input  logic [          SLOTS-1:0] slot_release,
-    input  logic [        EPOCH_W-1:0] epoch,
-    input  logic                       upd_valid,
-    input  logic [   $bits(upd_t)-1:0] upd_data,
-    output logic                       upd_ready,
-    input  logic                       fix_valid,
-    input  logic [   $bits(fix_t)-1:0] fix_data,
-    output logic                       fix_ready,
-    input  logic                       bg_req_valid,
-    input  logic [$bits(bg_req_t)-1:0] bg_req_data,
-    output logic                       bg_req_ready,
-    output logic                       bg_rsp_valid,
-    output logic [$bits(bg_rsp_t)-1:0] bg_rsp_data,
-    output logic                       eval_valid,
-    output logic [  $bits(eval_t)-1:0] eval_data,
-    input  logic                       eval_ready,
-    output logic [         EPOCHS-1:0] busy,
-    output logic                       init_done
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic [          2*SLOTS-1:0] slot_state,
+    input  logic [            SLOTS-1:0] slot_release,
+    input  logic [          EPOCH_W-1:0] epoch,
+    input  logic                         upd_valid,
+    input  logic [     $bits(upd_t)-1:0] upd_data,
+    output logic                         upd_ready,
+    input  logic                         fix_valid,
+    input  logic [     $bits(fix_t)-1:0] fix_data,
+    output logic                         fix_ready,
+    output logic                         fix_done_valid,
+    output logic [$bits(fix_done_t)-1:0] fix_done_data,
+    input  logic                         bg_req_valid,
+    input  logic [  $bits(bg_req_t)-1:0] bg_req_data,
+    output logic                         bg_req_ready,
+    output logic                         bg_rsp_valid,
+    output logic [  $bits(bg_rsp_t)-1:0] bg_rsp_data,
+    output logic                         eval_valid,
+    output logic [    $bits(eval_t)-1:0] eval_data,
+    input  logic                         eval_ready,
+    output logic [           EPOCHS-1:0] busy,
+    output logic                         init_done
 );
 
   typedef slot_state_e [SLOTS-1:0] slot_states_t;
@@ -40,9 +42,7 @@ module sng_bank_harness
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sng_stream_if #(
-      .T(fix_t)
-  ) fix_in (
+  sng_fix_if fix (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -72,9 +72,11 @@ module sng_bank_harness
   assign upd_in.valid     = upd_valid;
   assign upd_in.data      = upd_t'(upd_data);
   assign upd_ready        = upd_in.ready;
-  assign fix_in.valid     = fix_valid;
-  assign fix_in.data      = fix_t'(fix_data);
-  assign fix_ready        = fix_in.ready;
+  assign fix.req_valid    = fix_valid;
+  assign fix.req          = fix_t'(fix_data);
+  assign fix_ready        = fix.req_ready;
+  assign fix_done_valid   = fix.done_valid;
+  assign fix_done_data    = fix.done;
   assign bg.req_valid     = bg_req_valid;
   assign bg.req           = bg_req_t'(bg_req_data);
   assign bg_req_ready     = bg.req_ready;
@@ -92,7 +94,7 @@ module sng_bank_harness
       .rst_n    (rst_n),
       .ctl      (ctl),
       .upd_in   (upd_in),
-      .fix_in   (fix_in),
+      .fix      (fix),
       .bg       (bg),
       .eval_out (eval_out),
       .drain    (drain),

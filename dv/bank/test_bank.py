@@ -1,5 +1,6 @@
 """Accumulator bank tests against the reference model."""
 
+import copy
 import random
 from collections import deque
 
@@ -7,10 +8,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
-from bank_model import BankModel, BANKS, ROWS
-from bank_types import (ACC_BITS, BG_INIT, BG_READ, BG_READ_UNTOUCH, BG_REQ, BG_RSP, BG_SET_REBUILD, EVAL, FIX,
-                        SLOT_COUNT_BITS, SLOTS, UPD, UPD_STATUS, UPD_TICK, UPD_UNDO, nav_value, slot_counts,
-                        to_signed, to_unsigned)
+from bank_model import BankModel, BANKS, ROWS, apply_update
+from bank_types import (ACC_BITS, BG_INIT, BG_READ, BG_REQ, BG_RSP, COV_BITS, CRIT_BITS, EVAL, FIX, FIX_ABORT,
+                        FIX_CHECK, FIX_DONE, FIX_OPEN, SLOT_COUNT_BITS, SLOTS, UPD, UPD_STATUS, UPD_TICK, UPD_UNDO,
+                        nav_value, pack_slot_counts, slot_counts, to_signed, to_unsigned)
 
 BANK = 3
 WATCHDOG = 2000
@@ -38,6 +39,9 @@ class Channel:
     def drive(self, rng, allowed=True):
         if self.current is None and self.queue and allowed and rng.random() < self.rate:
             self.current = self.queue.popleft()
+            # Build a command from the state at the time it is offered
+            if callable(self.current):
+                self.current = self.current()
         if self.current is None:
             self.valid.value = 0
         else:
@@ -55,6 +59,10 @@ class BankBench:
         self.bg = Channel(dut.bg_req_valid, dut.bg_req_data, dut.bg_req_ready, BG_REQ)
         self.expected_evals = deque()
         self.expected_rsps = deque()
+        self.expected_dones = deque()
+        self.dones = []
+        self.upd_cycles = []
+        self.snapshots = {}
         self.eval_ready_rate = 1.0
         self.epoch = 0
         self.cycle = 0
@@ -132,7 +140,6 @@ class BankBench:
             "bad_critical": row["bad_critical"],
             "counts": slot_counts(row["slot_count"]),
             "slot_mask": got["slot_mask"],
-            "touched": got["touched"],
             "rebuilding": got["rebuilding"],
         }
         for key, value in expected.items():
@@ -159,10 +166,16 @@ class BankBench:
             if self.upd.taken():
                 item = self.upd.current
                 self.expected_evals.append((self.model.update(item), self.cycle, item["order"]["epoch"]))
+                self.upd_cycles.append(self.cycle)
                 self.upd.current = None
             if self.fix.taken():
                 item = self.fix.current
-                self.expected_evals.append((self.model.fix(item, self.epoch), self.cycle, self.epoch))
+                if item["op"] == FIX_OPEN:
+                    self.snapshots[item["basket"]] = self.model.snapshot(item["basket"])
+                evaluation, done = self.model.fix(item, self.epoch)
+                if evaluation is not None:
+                    self.expected_evals.append((evaluation, self.cycle, self.epoch))
+                self.expected_dones.append(done)
                 self.fix.current = None
             if self.bg.taken():
                 self.expected_rsps.append(self.model.background(self.bg.current))
@@ -177,6 +190,13 @@ class BankBench:
                 self.latencies.append(self.cycle - accepted)
                 self.evals += 1
                 self.last_progress = self.cycle
+            if int(dut.fix_done_valid.value):
+                self.check(self.expected_dones, "pass command answer with no command")
+                got = FIX_DONE.unpack(int(dut.fix_done_data.value))
+                expected = self.expected_dones.popleft()
+                self.check(got == expected, f"pass command answer {got}, model {expected}")
+                self.dones.append(got)
+                self.last_progress = self.cycle
             if int(dut.bg_rsp_valid.value):
                 self.check(self.expected_rsps, "background response with no request")
                 self.compare_rsp(int(dut.bg_rsp_data.value), self.expected_rsps.popleft())
@@ -185,7 +205,8 @@ class BankBench:
 
             # Release slots only while nothing is in flight
             dut.slot_release.value = 0
-            idle = not self.expected_evals and not self.expected_rsps and self.upd.current is None \
+            idle = not self.expected_evals and not self.expected_rsps and not self.expected_dones \
+                and self.upd.current is None \
                 and self.fix.current is None and self.bg.current is None
             if self.release_request and idle:
                 dut.slot_release.value = self.release_request
@@ -207,7 +228,8 @@ class BankBench:
     async def drain(self, label):
         start = self.cycle
         self.last_progress = self.cycle
-        while self.busy_inputs() or self.expected_evals or self.expected_rsps or self.release_request:
+        while self.busy_inputs() or self.expected_evals or self.expected_rsps or self.expected_dones \
+                or self.release_request:
             await RisingEdge(self.dut.clk)
             if self.cycle - self.last_progress > WATCHDOG:
                 raise AssertionError(f"{label}: no progress for {WATCHDOG} cycles")
@@ -224,7 +246,15 @@ def basket_of(row):
     return row * BANKS + BANK
 
 
-def random_update(rng, basket, kind=UPD_TICK, spec=False, slot=0, epoch=0, tag=0, etf=False, big=True):
+def unmarked():
+    return {"valid": 0, "pass": 0}
+
+
+def marked(number):
+    return {"valid": 1, "pass": number}
+
+
+def random_update(rng, basket, kind=UPD_TICK, spec=False, slot=0, epoch=0, tag=0, etf=False, big=True, mark=None):
     limit = (1 << 64) if big else (1 << 40)
     return {
         "kind": kind,
@@ -238,23 +268,57 @@ def random_update(rng, basket, kind=UPD_TICK, spec=False, slot=0, epoch=0, tag=0
         "crit": rng.choice((-1, 0, 1)),
         "order": {"spec": int(spec), "slot": slot, "epoch": epoch, "tag": tag},
         "slot_first": rng.randrange(2),
+        "mark": mark or unmarked(),
     }
 
 
-def random_fix(rng, basket, etf_write=None):
+def open_pass(basket, number, swap=0):
+    return {"op": FIX_OPEN, "basket": basket, "pass": number, "swap": swap}
+
+
+def abort_pass(basket, number):
+    return {"op": FIX_ABORT, "basket": basket, "pass": number}
+
+
+def check_pass(basket, number, row, swap=0, counts=None):
+    """A check whose recomputed values are those of a model row."""
     return {
+        "op": FIX_CHECK,
         "basket": basket,
-        "d_nav_bid": rng.randrange(1 << ACC_BITS),
-        "d_nav_ask": rng.randrange(1 << ACC_BITS),
-        "d_coverage": rng.randrange(1 << 48),
-        "d_bad_critical": rng.randrange(1 << 16),
-        "etf_write": rng.randrange(2) if etf_write is None else int(etf_write),
+        "pass": number,
+        "swap": swap,
+        "nav_bid": row.nav_bid,
+        "nav_ask": row.nav_ask,
+        "coverage": row.coverage,
+        "bad_critical": row.bad_critical,
+        "etf_scaled_bid": row.scaled_bid,
+        "etf_scaled_ask": row.scaled_ask,
+        "etf_raw_bid": row.raw_bid,
+        "etf_raw_ask": row.raw_ask,
+        "slot_count": pack_slot_counts(counts or [0] * SLOTS),
+    }
+
+
+def random_check(rng, basket, number, swap=0):
+    return {
+        "op": FIX_CHECK,
+        "basket": basket,
+        "pass": number,
+        "swap": swap,
+        "nav_bid": rng.randrange(1 << ACC_BITS),
+        "nav_ask": rng.randrange(1 << ACC_BITS),
+        "coverage": rng.randrange(1 << COV_BITS),
+        "bad_critical": rng.randrange(1 << CRIT_BITS),
         "etf_scaled_bid": rng.randrange(1 << 64),
         "etf_scaled_ask": rng.randrange(1 << 64),
         "etf_raw_bid": rng.randrange(1 << 32),
         "etf_raw_ask": rng.randrange(1 << 32),
-        "rebuild_clear": rng.randrange(2),
+        "slot_count": rng.randrange(1 << (SLOTS * SLOT_COUNT_BITS)),
     }
+
+
+def check_answers(bench):
+    return [done for done in bench.dones if done["op"] == FIX_CHECK]
 
 
 async def start(dut, seed):
@@ -264,6 +328,7 @@ async def start(dut, seed):
         width = len(channel.data)
         assert width == channel.layout.width, f"{name} layout is {channel.layout.width} bits, port {width}"
     assert len(dut.eval_data) == EVAL.width and len(dut.bg_rsp_data) == BG_RSP.width
+    assert len(dut.fix_done_data) == FIX_DONE.width
     await bench.reset()
     cocotb.start_soon(bench.run())
     await bench.wait_init()
@@ -302,28 +367,42 @@ async def test_same_basket_every_distance(dut):
 
 @cocotb.test()
 async def test_random_addresses(dut):
-    """Random basket sequences, narrow and wide, with gaps, fixes, background reads and backpressure."""
+    """Random basket sequences, narrow and wide, with gaps, scrub passes, background reads and backpressure."""
     bench = await start(dut, 23)
     rng = bench.rng
+    number = 0
     for phase, (width, rate, ready) in enumerate(((2, 1.0, 1.0), (4, 0.7, 0.8), (16, 0.9, 0.5), (128, 1.0, 0.9))):
         bench.upd.rate = rate
         bench.eval_ready_rate = ready
         rows = rng.sample(range(ROWS), width)
+        pass_basket = None
         for _ in range(600):
             choice = rng.random()
             basket = basket_of(rng.choice(rows))
             bench.epoch = rng.randrange(4)
             if choice < 0.05:
-                bench.fix.queue.append(random_fix(rng, basket))
+                if pass_basket is None:
+                    number = (number + 1) % 16
+                    pass_basket = basket
+                    bench.fix.queue.append(open_pass(basket, number, swap=int(rng.random() < 0.3)))
+                else:
+                    command = rng.choice((random_check, random_check, abort_pass))
+                    if command is random_check:
+                        bench.fix.queue.append(random_check(rng, pass_basket, number, swap=rng.randrange(2)))
+                    else:
+                        bench.fix.queue.append(abort_pass(pass_basket, number))
+                    pass_basket = None
             elif choice < 0.08:
-                bench.bg.queue.append({"op": rng.choice((BG_READ, BG_READ_UNTOUCH, BG_SET_REBUILD)),
-                                       "row": basket // BANKS, "rebuilding": rng.randrange(2)})
+                bench.bg.queue.append({"op": BG_READ, "row": basket // BANKS})
             else:
                 kind = rng.choice((UPD_TICK, UPD_TICK, UPD_STATUS, UPD_UNDO))
+                mark = marked(rng.choice((number, number, (number + 1) % 16))) if rng.random() < 0.6 else None
                 bench.upd.queue.append(random_update(rng, basket, kind=kind, spec=rng.random() < 0.3,
                                                      slot=rng.randrange(SLOTS), epoch=rng.randrange(4),
-                                                     tag=rng.randrange(256), etf=rng.random() < 0.2))
+                                                     tag=rng.randrange(256), etf=rng.random() < 0.2, mark=mark))
         await bench.drain(f"phase {phase}: {width} baskets")
+    log(dut, f"{bench.model.captured} updates captured, {len(check_answers(bench))} checks")
+    assert bench.model.captured > 40, "too few updates were captured"
     bench.release_request = 0x5A
     await bench.drain("slot release")
     bench.eval_ready_rate = 1.0
@@ -350,14 +429,16 @@ async def test_short_leg_through_zero(dut):
     await bench.drain("short leg through zero")
     assert to_signed(bench.model.rows[9].nav_bid, ACC_BITS) < 0, "the short leg did not take the NAV below zero"
     top = (1 << (ACC_BITS - 1)) - 1
-    for start_value in (top - (1 << 63), -top + (1 << 63)):
+    for number, start_value in enumerate((top - (1 << 63), -top + (1 << 63))):
         bench.bg.queue.append({"op": BG_INIT, "row": 9, "cash": 0, "bad_critical": 0})
         await bench.drain("init")
-        fix = random_fix(rng, target, etf_write=False)
-        fix.update({"d_nav_bid": to_unsigned(start_value, ACC_BITS), "d_nav_ask": to_unsigned(start_value, ACC_BITS),
-                    "d_coverage": 0, "d_bad_critical": 0, "rebuild_clear": 0})
-        bench.fix.queue.append(fix)
+        # Move the row near the end of the range with a check that finds it wrong
+        start_row = copy.deepcopy(bench.model.rows[9])
+        start_row.nav_bid = start_row.nav_ask = to_unsigned(start_value, ACC_BITS)
+        bench.fix.queue.append(open_pass(target, number))
+        bench.fix.queue.append(check_pass(target, number, start_row))
         await bench.drain("start near the end of the range")
+        assert check_answers(bench)[-1]["mismatch"] == 1, "the check did not correct the row"
         sign = 1 if start_value > 0 else -1
         for _ in range(12):
             update = random_update(rng, target)
@@ -374,27 +455,29 @@ async def test_short_leg_through_zero(dut):
 
 @cocotb.test()
 async def test_corrections_race_updates(dut):
-    """Fixes mixed into back-to-back updates of the same basket, with the touched flag cleared and set."""
+    """Pass commands mixed into back-to-back updates of the same basket, marked and unmarked."""
     bench = await start(dut, 41)
     rng = bench.rng
     rows = [3, 4]
     for rnd in range(30):
         row = rng.choice(rows)
         basket = basket_of(row)
-        bench.bg.queue.append({"op": BG_READ_UNTOUCH, "row": row})
-        await bench.drain(f"round {rnd}: untouch")
-        pattern = rng.choice(("fix-first", "update-first", "interleaved"))
-        if pattern == "fix-first":
-            bench.fix.queue.append(random_fix(rng, basket, etf_write=True))
-            bench.upd.queue.extend(random_update(rng, basket, etf=rng.random() < 0.5) for _ in range(3))
+        number = rnd % 16
+        swap = rng.randrange(2)
+        pattern = rng.choice(("check-first", "update-first", "interleaved"))
+        bench.fix.queue.append(open_pass(basket, number, swap=swap))
+        mark = marked(number)
+        if pattern == "check-first":
+            bench.fix.queue.append(random_check(rng, basket, number, swap=swap))
+            bench.upd.queue.extend(random_update(rng, basket, etf=rng.random() < 0.5, mark=mark) for _ in range(3))
         elif pattern == "update-first":
-            bench.upd.queue.extend(random_update(rng, basket, etf=True) for _ in range(2))
-            bench.fix.queue.append(random_fix(rng, basket, etf_write=True))
+            bench.upd.queue.extend(random_update(rng, basket, etf=True, mark=mark) for _ in range(2))
+            bench.fix.queue.append(random_check(rng, basket, number, swap=swap))
         else:
-            bench.upd.queue.extend(random_update(rng, basket) for _ in range(6))
-            bench.fix.queue.extend(random_fix(rng, basket) for _ in range(3))
-        bench.bg.queue.append({"op": BG_SET_REBUILD, "row": row, "rebuilding": 1})
-        bench.fix.queue.append(random_fix(rng, basket, etf_write=True))
+            bench.upd.queue.extend(random_update(rng, basket, mark=rng.choice((mark, None))) for _ in range(6))
+            bench.fix.queue.append(random_check(rng, basket, number, swap=swap))
+            bench.fix.queue.append(open_pass(basket, number))
+            bench.fix.queue.append(random_check(rng, basket, number))
         bench.bg.queue.append({"op": BG_READ, "row": row})
         await bench.drain(f"round {rnd}: {pattern}")
     await bench.read_all("final read")
@@ -409,7 +492,7 @@ async def test_background_under_traffic(dut):
     for _ in range(1500):
         bench.upd.queue.append(random_update(rng, basket_of(rng.randrange(4)), big=False))
     for index in range(12):
-        bench.bg.queue.append({"op": rng.choice((BG_READ, BG_READ_UNTOUCH)), "row": rng.randrange(4)})
+        bench.bg.queue.append({"op": BG_READ, "row": rng.randrange(4)})
     bench.bg.queue.append({"op": BG_INIT, "row": 2, "cash": -7, "bad_critical": 3, "rebuilding": 1})
     await bench.drain("background under saturated updates")
     longest = max(bench.bg_waits)
@@ -451,6 +534,7 @@ async def test_reset_mid_traffic(dut):
     rng = bench.rng
     for _ in range(200):
         bench.upd.queue.append(random_update(rng, basket_of(rng.randrange(ROWS))))
+    bench.fix.queue.append(open_pass(basket_of(3), 5))
     for _ in range(60):
         await RisingEdge(dut.clk)
     bench.running = False
@@ -481,7 +565,220 @@ async def test_reset_mid_traffic(dut):
     bench.upd.current = None
     dut.upd_valid.value = 0
     cocotb.start_soon(bench.run())
+    # Marked updates after reset find no open pass
     for _ in range(100):
-        bench.upd.queue.append(random_update(bench.rng, basket_of(bench.rng.randrange(ROWS))))
+        bench.upd.queue.append(random_update(bench.rng, basket_of(bench.rng.randrange(ROWS)), mark=marked(5)))
     await bench.read_all("read after reset")
+    assert bench.model.captured == 0, "an update was captured with no open pass"
+    bench.running = False
+
+
+def unmarked_truth(snapshot, updates):
+    """What a recompute would find: the row at the open plus every change not marked for the pass."""
+    truth = copy.deepcopy(snapshot)
+    for update in updates:
+        apply_update(truth, update)
+    return truth
+
+
+@cocotb.test()
+async def test_marks_around_open(dut):
+    """Marked and unmarked updates before and after the open: only marked updates after it are captured."""
+    bench = await start(dut, 83)
+    rng = bench.rng
+    basket = basket_of(12)
+    other = basket_of(13)
+    for rnd in range(12):
+        number = rng.randrange(16)
+        wrong = (number + 1 + rng.randrange(15)) % 16
+        etf_first = rng.random() < 0.5
+
+        # Before the open every update reaches only the row
+        bench.upd.queue.extend(random_update(rng, basket, etf=rng.random() < 0.2,
+                                             mark=rng.choice((marked(number), None))) for _ in range(4))
+        await bench.drain(f"round {rnd}: before the open")
+        bench.fix.queue.append(open_pass(basket, number))
+        await bench.drain(f"round {rnd}: open")
+        snapshot = bench.snapshots[basket]
+
+        # Unmarked and wrongly marked changes were formed before their reads and count in the recompute
+        missed = [random_update(rng, basket, etf=etf_first, mark=rng.choice((None, marked(wrong))))
+                  for _ in range(5)]
+        bench.upd.queue.extend(missed)
+        bench.upd.queue.extend(random_update(rng, other, mark=marked(number)) for _ in range(3))
+        await bench.drain(f"round {rnd}: unmarked")
+        captured_before = bench.model.captured
+        bench.upd.queue.extend(random_update(rng, basket, etf=rng.random() < 0.3, spec=rng.random() < 0.5,
+                                             slot=rng.randrange(SLOTS), mark=marked(number)) for _ in range(6))
+        await bench.drain(f"round {rnd}: marked")
+        assert bench.model.captured - captured_before == 6, "the model did not capture the marked updates"
+        truth = unmarked_truth(snapshot, missed)
+        bench.fix.queue.append(check_pass(basket, number, truth))
+        await bench.drain(f"round {rnd}: check")
+        assert check_answers(bench)[-1]["mismatch"] == 0, f"round {rnd}: the check found a mismatch"
+
+        # After the check nothing is captured
+        bench.upd.queue.extend(random_update(rng, basket, mark=marked(number)) for _ in range(3))
+        await bench.drain(f"round {rnd}: after the check")
+        assert bench.model.captured - captured_before == 6, "an update was captured after the check"
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_capture_merge_window(dut):
+    """The pass basket's updates meet the open and the check inside the read-modify-write window."""
+    bench = await start(dut, 89)
+    rng = bench.rng
+    basket = basket_of(21)
+    for rnd in range(24):
+        number = rnd % 16
+        distance = rnd % 4
+        bench.eval_ready_rate = 1.0 if rnd < 12 else 0.7
+        # Every update is marked, so the row at the open plus the capture row is the row at the check
+        for _ in range(16):
+            bench.upd.queue.append(random_update(rng, basket, etf=rng.random() < 0.2, spec=rng.random() < 0.3,
+                                                 slot=rng.randrange(SLOTS), mark=marked(number)))
+            for index in range(distance):
+                bench.upd.queue.append(random_update(rng, basket_of((22 + index) % ROWS), mark=marked(number)))
+        bench.fix.queue.append(open_pass(basket, number))
+        bench.fix.queue.append(lambda: check_pass(basket, number, bench.snapshots[basket]))
+        await bench.drain(f"round {rnd}: distance {distance}")
+        assert check_answers(bench)[-1]["mismatch"] == 0, f"round {rnd}: the check found a mismatch"
+    log(dut, f"{bench.model.captured} updates captured")
+    bench.eval_ready_rate = 1.0
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_check_match_and_mismatch(dut):
+    """A check that matches leaves the row, one that differs in any field writes recomputed plus captured."""
+    bench = await start(dut, 97)
+    rng = bench.rng
+    basket = basket_of(30)
+    fields = ("nav_bid", "nav_ask", "coverage", "bad_critical", "scaled_bid", "scaled_ask", "raw_bid", "raw_ask")
+    widths = {"nav_bid": ACC_BITS, "nav_ask": ACC_BITS, "coverage": COV_BITS, "bad_critical": CRIT_BITS,
+              "scaled_bid": 64, "scaled_ask": 64, "raw_bid": 32, "raw_ask": 32}
+    bench.upd.queue.extend(random_update(rng, basket, etf=index == 0) for index in range(6))
+    await bench.drain("history")
+    for rnd in range(2 * len(fields) + 4):
+        number = rnd % 16
+        bench.fix.queue.append(open_pass(basket, number))
+        await bench.drain(f"round {rnd}: open")
+        truth = copy.deepcopy(bench.snapshots[basket])
+        wrong = fields[rnd % len(fields)] if rnd < 2 * len(fields) else None
+        if wrong is not None:
+            # One bit off, low or high, so the carry-save compare sees both ends
+            bit = 0 if rnd < len(fields) else widths[wrong] - 1
+            setattr(truth, wrong, getattr(truth, wrong) ^ (1 << bit))
+        etf_marked = rnd % 3 == 0
+        bench.upd.queue.extend(random_update(rng, basket, etf=etf_marked and index == 2, mark=marked(number))
+                               for index in range(4))
+        await bench.drain(f"round {rnd}: marked")
+        bench.fix.queue.append(check_pass(basket, number, truth))
+        await bench.drain(f"round {rnd}: check, {wrong or 'no'} field wrong")
+        found = check_answers(bench)[-1]["mismatch"]
+        # A wrong ETF field is hidden when a walk of the pass wrote the ETF fields
+        hidden = etf_marked and wrong in ("scaled_bid", "scaled_ask", "raw_bid", "raw_ask")
+        expected = int(wrong is not None and not hidden)
+        assert found == expected, f"round {rnd}: mismatch {found}, expected {expected}"
+        bench.bg.queue.append({"op": BG_READ, "row": 30})
+        await bench.drain(f"round {rnd}: read back")
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_swap_check(dut):
+    """A swap pass sets rebuilding at the open and its check writes the row, slot counts and mask and clears it."""
+    bench = await start(dut, 101)
+    rng = bench.rng
+    basket = basket_of(40)
+    for rnd in range(10):
+        number = rnd
+        bench.fix.queue.append(open_pass(basket, number, swap=1))
+        bench.bg.queue.append({"op": BG_READ, "row": 40})
+        await bench.drain(f"round {rnd}: open")
+        assert bench.model.rows[40].rebuilding, "the swap open did not set rebuilding"
+        # Marked speculative ticks and undos change slot counts in the capture row
+        for _ in range(8):
+            kind = rng.choice((UPD_TICK, UPD_TICK, UPD_UNDO, UPD_STATUS))
+            bench.upd.queue.append(random_update(rng, basket, kind=kind, spec=True, slot=rng.randrange(SLOTS),
+                                                 big=False, mark=marked(number)))
+        await bench.drain(f"round {rnd}: marked")
+        counts = [rng.choice((0, 0, 1, 2, 5)) for _ in range(SLOTS)]
+        values = copy.deepcopy(bench.snapshots[basket])
+        if rnd % 2:
+            values.nav_bid = rng.randrange(1 << ACC_BITS)
+        bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
+        bench.bg.queue.append({"op": BG_READ, "row": 40})
+        await bench.drain(f"round {rnd}: swap check")
+        row = bench.model.rows[40]
+        assert not row.rebuilding, "the swap check did not clear rebuilding"
+        log(dut, f"round {rnd}: counts {row.counts}, mask {row.mask:08b}")
+        if rnd == 4:
+            bench.release_request = 0xFF
+            await bench.drain("release")
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """An abort stops capturing, a later check of that pass uses no capture, and a new open starts clean."""
+    bench = await start(dut, 103)
+    rng = bench.rng
+    basket = basket_of(50)
+    for rnd in range(8):
+        number = rnd
+        swap = rnd % 2
+        bench.fix.queue.append(open_pass(basket, number, swap=swap))
+        bench.upd.queue.extend(random_update(rng, basket, etf=rng.random() < 0.3, mark=marked(number))
+                               for _ in range(5))
+        bench.fix.queue.append(abort_pass(basket, number))
+        bench.upd.queue.extend(random_update(rng, basket, mark=marked(number)) for _ in range(5))
+        await bench.drain(f"round {rnd}: abort")
+        assert bench.model.rows[50].rebuilding == bool(swap), "an aborted swap must stay rebuilding"
+        assert not bench.model.capturing, "the abort left the pass open"
+        # The retried pass finds its own changes only
+        bench.fix.queue.append(open_pass(basket, number, swap=swap))
+        bench.upd.queue.extend(random_update(rng, basket, mark=marked(number)) for _ in range(3))
+        await bench.drain(f"round {rnd}: reopen")
+        bench.fix.queue.append(check_pass(basket, number, bench.snapshots[basket], swap=swap))
+        await bench.drain(f"round {rnd}: check")
+        assert check_answers(bench)[-1]["mismatch"] == 0, f"round {rnd}: the retried pass found a mismatch"
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_eight_inputs_one_basket(dut):
+    """Eight updates of the pass basket on consecutive cycles, as from all eight crossbar inputs, then the check."""
+    bench = await start(dut, 107)
+    rng = bench.rng
+    basket = basket_of(60)
+    for rnd in range(16):
+        number = rnd % 16
+        bench.fix.queue.append(open_pass(basket, number, swap=rnd % 4 == 3))
+        await bench.drain(f"round {rnd}: open")
+        start_cycle = bench.cycle
+        bench.upd.queue.extend(random_update(rng, basket, etf=index == rnd % 8, spec=rng.random() < 0.5,
+                                             slot=rng.randrange(SLOTS), kind=rng.choice((UPD_TICK, UPD_UNDO)),
+                                             mark=marked(number)) for index in range(8))
+        if rnd % 2:
+            # Let the check chase the burst
+            for _ in range(rnd % 6):
+                await RisingEdge(dut.clk)
+            bench.fix.queue.append(lambda: check_pass(basket, number, bench.snapshots[basket],
+                                                      swap=int(rnd % 4 == 3)))
+        await bench.drain(f"round {rnd}: burst")
+        if not rnd % 2:
+            burst = bench.upd_cycles[-8:]
+            assert burst == list(range(burst[0], burst[0] + 8)), f"round {rnd}: burst taken at cycles {burst}"
+            bench.fix.queue.append(check_pass(basket, number, bench.snapshots[basket], swap=int(rnd % 4 == 3)))
+            await bench.drain(f"round {rnd}: check")
+        assert check_answers(bench)[-1]["mismatch"] == 0, f"round {rnd}: the check found a mismatch"
+        log(dut, f"round {rnd}: burst and check done {bench.cycle - start_cycle} cycles after the first update")
+    await bench.read_all("final read")
     bench.running = False

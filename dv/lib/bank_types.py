@@ -8,7 +8,8 @@ SLOT_COUNT_BITS = 6
 
 UPD_TICK, UPD_UNDO, UPD_STATUS, UPD_FIX = range(4)
 SLOT_FREE, SLOT_SPEC, SLOT_COMMIT, SLOT_KILL = range(4)
-BG_READ, BG_READ_UNTOUCH, BG_INIT, BG_SET_REBUILD = range(4)
+BG_READ, BG_INIT = range(2)
+FIX_OPEN, FIX_CHECK, FIX_ABORT = range(3)
 MSG_TRIGGER, MSG_COMMIT, MSG_KILL = range(3)
 SIDE_BUY, SIDE_SELL = range(2)
 HOST_READ, HOST_WRITE = range(2)
@@ -59,12 +60,16 @@ class Layout:
 
 ORDER = Layout(("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8))
 
-UPD = Layout(("kind", 2), ("basket", 10), ("etf", 1), ("prod_bid", 65), ("prod_ask", 65), ("raw_bid", 32),
-             ("raw_ask", 32), ("cov", 33), ("crit", 2), ("order", ORDER), ("slot_first", 1))
+MARK = Layout(("valid", 1), ("pass", 4))
 
-FIX = Layout(("basket", 10), ("d_nav_bid", 80), ("d_nav_ask", 80), ("d_coverage", 48), ("d_bad_critical", 16),
-             ("etf_write", 1), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
-             ("etf_raw_ask", 32), ("rebuild_clear", 1))
+UPD = Layout(("kind", 2), ("basket", 10), ("etf", 1), ("prod_bid", 65), ("prod_ask", 65), ("raw_bid", 32),
+             ("raw_ask", 32), ("cov", 33), ("crit", 2), ("order", ORDER), ("slot_first", 1), ("mark", MARK))
+
+FIX = Layout(("op", 2), ("basket", 10), ("pass", 4), ("swap", 1), ("nav_bid", 80), ("nav_ask", 80), ("coverage", 48),
+             ("bad_critical", 16), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
+             ("etf_raw_ask", 32), ("slot_count", 48))
+
+FIX_DONE = Layout(("op", 2), ("mismatch", 1))
 
 EVAL = Layout(("kind", 2), ("basket", 10), ("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80),
               ("nav_ask_carry", 80), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
@@ -75,9 +80,9 @@ ROW = Layout(("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("
              ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
              ("coverage", 48), ("bad_critical", 16), ("slot_count", 48))
 
-BG_REQ = Layout(("op", 2), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1))
+BG_REQ = Layout(("op", 1), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1))
 
-BG_RSP = Layout(("row", ROW), ("slot_mask", 8), ("touched", 1), ("rebuilding", 1))
+BG_RSP = Layout(("row", ROW), ("slot_mask", 8), ("rebuilding", 1))
 
 TRIG = Layout(("kind", 2), ("tag", 8), ("basket", 10), ("side", 1), ("reserved", 11), ("price", 32))
 
@@ -91,6 +96,11 @@ HOST_RSP = Layout(("error", 1), ("rdata", 192))
 def slot_counts(word):
     """Split the packed per-slot counts (slot 0 in the low bits)."""
     return [(word >> (SLOT_COUNT_BITS * slot)) & ((1 << SLOT_COUNT_BITS) - 1) for slot in range(SLOTS)]
+
+
+def pack_slot_counts(counts):
+    """Pack per-slot counts, slot 0 in the low bits."""
+    return sum((count & ((1 << SLOT_COUNT_BITS) - 1)) << (SLOT_COUNT_BITS * slot) for slot, count in enumerate(counts))
 
 
 def nav_value(total_sum, total_carry):

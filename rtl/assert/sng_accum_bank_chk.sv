@@ -5,26 +5,30 @@ module sng_accum_bank_chk
 #(
     parameter int unsigned BANK = 0
 ) (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  init_done,
-    input logic  upd_take,
-    // Only the basket and kind are checked
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     init_done,
+    input logic                     upd_take,
+    // Only the basket, kind and mark are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input upd_t  upd,
-    input logic  fix_take,
-    input fix_t  fix,
+    input upd_t                     upd,
+    input logic                     fix_take,
+    input fix_t                     fix,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic  bg_take,
-    input logic  bg_rsp_valid,
-    input logic  eval_valid,
-    input logic  eval_ready,
-    input eval_t eval
+    input logic                     fix_done_valid,
+    input fix_done_t                fix_done,
+    input logic                     capture,
+    input logic      [BASKET_W-1:0] capture_basket,
+    input logic                     bg_take,
+    input logic                     bg_rsp_valid,
+    input logic                     eval_valid,
+    input logic                     eval_ready,
+    input eval_t                    eval
 );
 
   localparam int unsigned DEPTH = 4;
 
-  // Track accepted updates and fixes in order
+  // Track accepted updates and checks in order
   logic [DEPTH-1:0][BASKET_W-1:0] basket_queue;
   logic [DEPTH-1:0][         1:0] kind_queue;
   logic [      1:0]               head;
@@ -32,8 +36,10 @@ module sng_accum_bank_chk
   logic [      2:0]               outstanding;
   logic [      2:0]               bg_outstanding;
   logic                           eval_take;
+  logic                           check_take;
 
-  assign eval_take = eval_valid && eval_ready;
+  assign eval_take  = eval_valid && eval_ready;
+  assign check_take = fix_take && (fix.op == FIX_CHECK);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -42,7 +48,7 @@ module sng_accum_bank_chk
       outstanding    <= '0;
       bg_outstanding <= '0;
     end else begin
-      if (upd_take || fix_take) begin
+      if (upd_take || check_take) begin
         basket_queue[tail] <= upd_take ? upd.basket : fix.basket;
         kind_queue[tail]   <= upd_take ? upd.kind : UPD_FIX;
         tail               <= tail + 1'b1;
@@ -50,12 +56,50 @@ module sng_accum_bank_chk
       if (eval_take) begin
         head <= head + 1'b1;
       end
-      outstanding    <= outstanding + 3'(upd_take || fix_take) - 3'(eval_take);
+      outstanding    <= outstanding + 3'(upd_take || check_take) - 3'(eval_take);
       bg_outstanding <= bg_outstanding + 3'(bg_take) - 3'(bg_rsp_valid);
     end
   end
 
-  // Every accepted update gives exactly one evaluation, in order
+  // Track pass commands in order, and the pass they leave open
+  fix_op_e [   DEPTH-1:0]               fix_op_queue;
+  logic    [   DEPTH-1:0][BASKET_W-1:0] fix_basket_queue;
+  logic    [         1:0]               fix_head;
+  logic    [         1:0]               fix_tail;
+  logic    [         2:0]               fix_outstanding;
+  logic                                 open_q;
+  logic    [BASKET_W-1:0]               open_basket_q;
+  logic                                 opening;
+
+  assign opening = fix_done_valid && (fix_done.op == FIX_OPEN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fix_head        <= '0;
+      fix_tail        <= '0;
+      fix_outstanding <= '0;
+      open_q          <= 1'b0;
+      open_basket_q   <= '0;
+    end else begin
+      if (fix_take) begin
+        fix_op_queue[fix_tail]     <= fix.op;
+        fix_basket_queue[fix_tail] <= fix.basket;
+        fix_tail                   <= fix_tail + 1'b1;
+      end
+      if (fix_done_valid) begin
+        fix_head <= fix_head + 1'b1;
+        if (fix_done.op == FIX_OPEN) begin
+          open_q        <= 1'b1;
+          open_basket_q <= fix_basket_queue[fix_head];
+        end else begin
+          open_q <= 1'b0;
+        end
+      end
+      fix_outstanding <= fix_outstanding + 3'(fix_take) - 3'(fix_done_valid);
+    end
+  end
+
+  // Every accepted update and check gives exactly one evaluation, in order
   a_eval_has_update :
   assert property (@(posedge clk) disable iff (!rst_n)
     eval_take |-> (outstanding != '0) && (eval.basket == basket_queue[head]) && (eval.kind == kind_queue[head]));
@@ -67,12 +111,43 @@ module sng_accum_bank_chk
   a_pipeline_depth :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 3'd3);
 
+  // Every pass command gets exactly one answer, in order, and only a check reports a mismatch
+  a_done_has_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fix_done_valid |-> (fix_outstanding != '0) && (fix_done.op == fix_op_queue[fix_head]));
+
+  a_done_mismatch_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fix_done_valid && fix_done.mismatch |-> fix_done.op == FIX_CHECK);
+
+  a_fix_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_outstanding <= 3'd3);
+
+  a_no_lost_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fix_outstanding != '0 && !fix_done_valid && !eval_valid) [* 3] |=> fix_done_valid || eval_valid);
+
+  // A check closes a pass that is open
+  a_check_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fix_done_valid && (fix_done.op == FIX_CHECK) |-> open_q && (open_basket_q == fix_basket_queue[fix_head]));
+
+  // Updates are captured only while a pass is open, and only for its basket
+  a_capture_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    capture |-> (open_q || opening) && (capture_basket == (opening ? fix_basket_queue[fix_head] : open_basket_q)));
+
   a_bg_response :
   assert property (@(posedge clk) disable iff (!rst_n) bg_rsp_valid |-> bg_outstanding != '0);
 
   a_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n) upd_take |-> basket_bank(
       upd.basket
+  ) == BANK_W'(BANK));
+
+  a_fix_own_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_take |-> basket_bank(
+      fix.basket
   ) == BANK_W'(BANK));
 
   a_eval_stable :
@@ -93,16 +168,20 @@ endmodule
 bind sng_accum_bank sng_accum_bank_chk #(
     .BANK(BANK)
 ) u_accum_bank_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .init_done   (init_done),
-    .upd_take    (upd_take),
-    .upd         (upd),
-    .fix_take    (fix_take),
-    .fix         (fix),
-    .bg_take     (bg_take),
-    .bg_rsp_valid(bg.rsp_valid),
-    .eval_valid  (eval_out.valid),
-    .eval_ready  (eval_out.ready),
-    .eval        (eval)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .upd_take      (upd_take),
+    .upd           (upd),
+    .fix_take      (fix_take),
+    .fix           (fix_req),
+    .fix_done_valid(fix.done_valid),
+    .fix_done      (fix.done),
+    .capture       (p1_valid && advance && capture_hit && (p1_op.op == sng_bank_pkg::OP_UPDATE)),
+    .capture_basket(p1_op.basket),
+    .bg_take       (bg_take),
+    .bg_rsp_valid  (bg.rsp_valid),
+    .eval_valid    (eval_out.valid),
+    .eval_ready    (eval_out.ready),
+    .eval          (eval)
 );
