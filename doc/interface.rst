@@ -630,11 +630,28 @@ is the creation-unit size (CU, positive).
 The ETF entry is always critical whatever its flag. An undo walk uses the same list, order and crossbar inputs as the
 walk it reverses, with the changes negated and the committed prices for the ETF entry, provided the leg's list pointer
 has not changed in between (see Leg configuration). A status-only walk carries no price change and leaves the ETF
-fields as they are.
+fields as they are. A walk that carries a scrub pass's capture mark (see Scrubber and weight swap) passes the mark on
+to every update it makes, ETF entry included.
 
 Bank ``basket mod 8`` holds a basket, at row ``basket / 8``, so an ascending list rotates across the banks. Updates to
 one basket from different legs meet in its bank in an order that is free. Sums do not depend on it, so the final values
 do not either, but the evaluations in between do.
+
+Crossbar
+~~~~~~~~
+
+Each fan-out engine feeds two crossbar inputs, entry ``2k`` of a walk to the first and entry ``2k+1`` to the second,
+and the crossbar delivers every update to its bank unchanged. Updates from one input to one bank keep their order.
+Updates that wait for a bank are held in a pool of side-buffer entries that the eight inputs share. Each input keeps
+one entry of its own, so an undo walk can always move, and none takes more than its cap. An input that cannot store
+an update stalls its fan-out engine.
+
+A bank that stops taking updates, for example behind a full trigger queue, soon stalls every fan-out engine whose
+walks reach it. An engine sends a walk's updates in list order and cannot pass one that finds no room, so once the
+updates waiting for the blocked bank have filled the shared entries, each engine stops within a few entries, at its
+next update for that bank. Inputs whose walks have no update for that bank go on using their own entry only. How
+the pool is shared under one blocked bank therefore makes no difference to the block as a whole. No update is lost
+or reordered while the bank is blocked, and the block recovers as soon as the bank takes updates again.
 
 Accumulators
 ~~~~~~~~~~~~
@@ -650,6 +667,40 @@ its active weight set,
 with the committed leg prices, modulo 2\ :sup:`80`. The NAV values are read as signed 80-bit numbers and are exact
 whenever the true value fits that range. A frame killed for any reason leaves every leg and every one of these fields
 bit-identical to its state before the frame.
+
+While a scrub pass of one of its baskets is open, the bank keeps a capture row for that basket. It holds NAV bid and
+ask in the row's carry-save form, coverage, bad-critical, the four ETF fields with a flag that shows whether a walk of
+the pass has written them, and a change for each slot count. An update of the pass basket that carries the pass's
+mark is added to the capture row in the same access that adds it to the basket's row, with the same 3:2 merge, so
+the two move together even when updates of the basket follow each other on consecutive cycles. Updates without the
+mark, with another pass number or of another basket reach the row only. A bank keeps one capture row, so the scrubber
+opens at most one pass per bank at a time.
+
+A pass command is applied in the bank's update pipeline in the order the bank takes it, between two updates.
+
+.. list-table:: Pass commands
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Command
+     - Effect in the bank
+   * - open
+     - names the pass basket and pass number, clears the capture row and starts capturing, and sets rebuilding for a
+       swap
+   * - check
+     - compares the row with the command's values plus the capture row, writes that sum on a mismatch or for a swap,
+       and stops capturing (see below)
+   * - abort
+     - stops capturing and changes nothing in the row, so an aborted swap leaves the basket rebuilding
+
+A check compares NAV bid and ask modulo 2\ :sup:`80`, coverage and bad-critical with the command's values plus the
+capture row, and the ETF fields with the capture row's where the written flag is set, and with the command's
+otherwise. The capture row counts only when the check's basket and pass number are those of the open pass. For a swap,
+the check also sets each slot count to the command's count plus the capture row's change, sets the slot's mask bit
+where that count is not 0, keeps mask bits that were already set, and clears rebuilding. A check, like an update,
+sends one evaluation of the basket to the resolver (kind ``FIX``), and such an evaluation never fires. The bank
+answers every command once, after it has been applied, with the command and, for a check, whether it found a
+mismatch.
 
 The ports cannot bring a basket near the ends of that range. A basket holds at most 10,240 legs (2,560 in each slice), a
 weight times a price is at most 2\ :sup:`62` in magnitude, and cash is 64-bit. The true NAV bid and ask therefore stay
