@@ -32,9 +32,10 @@ Open design points
   cannot trigger.
 - The symbol lookup keeps two copies of each cuckoo way so that host updates never delay a lookup. This doubles the
   lookup memory.
-- Inputs of the crossbar held back by one blocked bank can fill the shared pool up to their caps, after which the
-  other inputs run on their reserved entries alone (0.505 of the full rate in the crossbar bench's half-on-one-bank
-  pattern).
+- The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
+  the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
+  Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
+  yet.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
 - The formal proofs of the crossbar are at small sizes (4 by 4 for the matching and the wait bound, 2 by 2 for the
