@@ -1,4 +1,4 @@
-// Accumulator bank with flat stream ports
+// Accumulator bank with flat stream and pass ports
 
 module sng_accum_bank_flat
   import sng_pkg::*;
@@ -9,9 +9,11 @@ module sng_accum_bank_flat
     input  logic             upd_in_valid,
     input  upd_t             upd_in_data,
     output logic             upd_in_ready,
-    input  logic             fix_in_valid,
-    input  fix_t             fix_in_data,
-    output logic             fix_in_ready,
+    input  logic             fix_req_valid,
+    input  fix_t             fix_req,
+    output logic             fix_req_ready,
+    output logic             fix_done_valid,
+    output fix_done_t        fix_done,
            sng_bg_if.bank    bg,
     output logic             eval_out_valid,
     output eval_t            eval_out_data,
@@ -26,9 +28,7 @@ module sng_accum_bank_flat
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sng_stream_if #(
-      .T(fix_t)
-  ) fix_in (
+  sng_fix_if fix (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -42,9 +42,11 @@ module sng_accum_bank_flat
   assign upd_in.valid = upd_in_valid;
   assign upd_in.data = upd_in_data;
   assign upd_in_ready = upd_in.ready;
-  assign fix_in.valid = fix_in_valid;
-  assign fix_in.data = fix_in_data;
-  assign fix_in_ready = fix_in.ready;
+  assign fix.req_valid = fix_req_valid;
+  assign fix.req = fix_req;
+  assign fix_req_ready = fix.req_ready;
+  assign fix_done_valid = fix.done_valid;
+  assign fix_done = fix.done;
   assign eval_out_valid = eval_out.valid;
   assign eval_out_data = eval_out.data;
   assign eval_out.ready = eval_out_ready;
@@ -56,7 +58,7 @@ module sng_accum_bank_flat
       .rst_n    (rst_n),
       .ctl      (ctl),
       .upd_in   (upd_in),
-      .fix_in   (fix_in),
+      .fix      (fix),
       .bg       (bg),
       .eval_out (eval_out),
       .drain    (drain),
