@@ -257,10 +257,10 @@ module sng_accum_update
           rebuilding_out = 1'b1;
         end
       end
+      // Write the sum on every check. After a match it holds the row's own values, so the write need not wait
+      // for the compare.
       OP_CHECK: begin
-        if (mismatch || op.swap) begin
-          row_out = corrected;
-        end
+        row_out = corrected;
         if (op.swap) begin
           mask_out       = swap_mask;
           rebuilding_out = 1'b0;
