@@ -305,6 +305,17 @@ module sng_accum_bank
     end
   end
 
+  // Name the pass command for its answer
+  fix_op_e p1_fix_op;
+
+  always_comb begin
+    unique case (p1_op.op)
+      OP_OPEN:  p1_fix_op = FIX_OPEN;
+      OP_CHECK: p1_fix_op = FIX_CHECK;
+      default:  p1_fix_op = FIX_ABORT;
+    endcase
+  end
+
   // Stage 2: write back, evaluation out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -316,19 +327,19 @@ module sng_accum_bank
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      p2.evaluate <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK);
-      p2.background <= (p1_op.op == OP_READ) || (p1_op.op == OP_INIT);
-      p2.write <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_INIT);
-      p2.fix <= (p1_op.op == OP_OPEN) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_ABORT);
-      p2.fix_op       <= (p1_op.op == OP_OPEN) ? FIX_OPEN : (p1_op.op == OP_CHECK) ? FIX_CHECK : FIX_ABORT;
-      p2.mismatch <= (p1_op.op == OP_CHECK) && mismatch;
-      p2.kind <= p1_op.kind;
-      p2.basket <= p1_op.basket;
-      p2.order <= p1_op.order;
-      p2.row <= next_row;
-      p2.slot_mask <= next_mask;
+      p2.evaluate     <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK);
+      p2.background   <= (p1_op.op == OP_READ) || (p1_op.op == OP_INIT);
+      p2.write        <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_INIT);
+      p2.fix          <= (p1_op.op == OP_OPEN) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_ABORT);
+      p2.fix_op       <= p1_fix_op;
+      p2.mismatch     <= (p1_op.op == OP_CHECK) && mismatch;
+      p2.kind         <= p1_op.kind;
+      p2.basket       <= p1_op.basket;
+      p2.order        <= p1_op.order;
+      p2.row          <= next_row;
+      p2.slot_mask    <= next_mask;
       p2.slot_pending <= next_pending;
-      p2.rebuilding <= next_rebuilding;
+      p2.rebuilding   <= next_rebuilding;
     end
   end
 
