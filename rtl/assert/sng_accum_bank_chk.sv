@@ -137,6 +137,14 @@ module sng_accum_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     capture |-> (open_q || opening) && (capture_basket == (opening ? fix_basket_queue[fix_head] : open_basket_q)));
 
+  // Captures on consecutive cycles, and a check right behind a capture
+  c_capture_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) capture ##1 capture);
+
+  c_check_behind_capture :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    capture ##[1:2] (fix_done_valid && fix_done.op == FIX_CHECK));
+
   a_bg_response :
   assert property (@(posedge clk) disable iff (!rst_n) bg_rsp_valid |-> bg_outstanding != '0);
 
