@@ -125,6 +125,20 @@ class StatusWatch:
             previous_end = answered
         return windows
 
+    def all_passes(self):
+        """(basket, opened no earlier than, closed no later than) of every pass seen."""
+        windows = []
+        current = None
+        previous_end = None
+        for asked, answered, number, is_open, _ in self.samples:
+            if current is not None and (not is_open or number != current[0]):
+                windows.append((current[0], current[1], answered))
+                current = None
+            if current is None and is_open:
+                current = (number, previous_end if previous_end is not None else asked)
+            previous_end = answered
+        return windows
+
     def latest(self):
         return self.samples[-1] if self.samples else None
 

@@ -604,6 +604,12 @@ class LargestListSwapTest(ScrubTest):
                      f"close (bound {bound})")
             if took > bound:
                 self.late.append(f"the pass took {took} cycles, bound {bound}")
+        others = [(number, closed - opened) for number, opened, closed in watch.all_passes() if number != self.basket]
+        slowest = max(others, key=lambda item: item[1], default=(None, 0))
+        self.say(f"{len(others)} passes of empty baskets seen, slowest basket {slowest[0]} at {slowest[1]} cycles "
+                 f"(bound {pass_bound(0)})")
+        if slowest[1] > pass_bound(0):
+            self.late.append(f"the pass of empty basket {slowest[0]} took {slowest[1]} cycles")
         await self.quiesce()
         self.full_rate()
         counts = await self.counts()
