@@ -13,9 +13,7 @@ module sng_leg_issue
     input  logic     rec_valid,
     input  leg_rec_t rec,
     output logic     rec_ready,
-    output logic     rec_killed,
     output logic     rec_bad_leg,
-    output logic     grant_rec,
 
     // Buffer state seen by a record
     input logic [    SLOT_W-1:0] issue_slot,
@@ -64,6 +62,8 @@ module sng_leg_issue
   logic [SCAN_PERIOD_W-1:0] scan_timer_q;
   logic [              1:0] scan_tickets_q;
   logic                     scan_ticket;
+  logic                     rec_killed;
+  logic                     grant_rec;
   logic                     rec_conflict;
   logic                     read_blocks;
   logic                     write_blocks;

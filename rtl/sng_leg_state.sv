@@ -78,9 +78,7 @@ module sng_leg_state
   logic         [   GAP_EPOCH_W-1:0] channel_epoch;
 
   // Issue
-  logic                              rec_killed;
   logic                              rec_bad_leg;
-  logic                              grant_rec;
   logic                              grant_res;
   logic                              cfg_write;
   logic                              issue_valid;
@@ -233,9 +231,7 @@ module sng_leg_state
       .rec_valid    (rec_in.valid),
       .rec          (rec),
       .rec_ready    (rec_in.ready),
-      .rec_killed   (rec_killed),
       .rec_bad_leg  (rec_bad_leg),
-      .grant_rec    (grant_rec),
       .issue_slot   (issue_slot),
       .issue_hit    (issue_hit),
       .issue_open   (issue_open),
