@@ -4,25 +4,31 @@ module sng_scrub_dot
   import sng_pkg::*;
   import sng_scrub_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   start,
-    input  logic                [SCRUB_ADDR_W-1:0] first,
-    input  logic                [ SCRUB_LEN_W-1:0] count,
-    input  logic signed         [      CASH_W-1:0] cash,
-    output logic                                   list_rd_valid,
-    output logic                [SCRUB_ADDR_W-1:0] list_rd_addr,
-    input  logic                                   list_rd_grant,
-    input  scrub_entry_t                           list_rd_data,
-           sng_leg_read_if.host                    leg          [SLICES],
-    output logic                                   done,
-    output scrub_sum_t                             result
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            start,
+    input  logic                            stop,
+    input  logic         [SCRUB_ADDR_W-1:0] first,
+    input  logic         [ SCRUB_LEN_W-1:0] count,
+    input  logic signed  [      CASH_W-1:0] cash,
+    output logic                            list_rd_valid,
+    output logic         [SCRUB_ADDR_W-1:0] list_rd_addr,
+    input  logic                            list_rd_grant,
+    input  scrub_entry_t                    list_rd_data,
+    output logic         [      SLICES-1:0] leg_req_valid,
+    output logic         [       LEG_W-1:0] leg_req_leg,
+    input  logic         [      SLICES-1:0] leg_req_ready,
+    input  logic         [      SLICES-1:0] leg_rsp_valid,
+    input  leg_view_t    [      SLICES-1:0] leg_rsp,
+    output logic                            done,
+    output logic                            order_error,
+    output scrub_sum_t                      result
 );
 
   localparam int unsigned FETCH_DEPTH = 4;
   localparam int unsigned FETCH_PTR_W = $clog2(FETCH_DEPTH);
   localparam int unsigned FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
-  localparam int unsigned ROB_DEPTH = 4;
+  localparam int unsigned ROB_DEPTH = 8;
   localparam int unsigned ROB_PTR_W = $clog2(ROB_DEPTH);
   localparam int unsigned ROB_COUNT_W = $clog2(ROB_DEPTH + 1);
   localparam int unsigned MUL_STAGES = 3;
@@ -39,7 +45,12 @@ module sng_scrub_dot
   logic       [SCRUB_LEN_W-1:0] fetch_left_q;
   logic       [SCRUB_LEN_W-1:0] total_q;
   logic       [SCRUB_LEN_W-1:0] summed_q;
+  logic                         stopping_q;
   logic                         fetch_take;
+  logic                         begin_run;
+  logic                         quiet;
+
+  assign begin_run = start && (state_q == DOT_IDLE);
 
   // Track the recompute
   always_ff @(posedge clk) begin
@@ -53,7 +64,7 @@ module sng_scrub_dot
           end
         end
         DOT_RUN: begin
-          if (summed_q == total_q) begin
+          if ((summed_q == total_q) || (stopping_q && quiet)) begin
             state_q <= DOT_FLUSH;
           end
         end
@@ -74,9 +85,11 @@ module sng_scrub_dot
   scrub_entry_t                     fetch_q          [FETCH_DEPTH];
   logic                             fetch_pop;
   scrub_entry_t                     head;
+  logic                             head_valid;
   logic         [      SLICE_W-1:0] head_slice;
+  logic         [        LEG_W-1:0] head_leg;
 
-  assign list_rd_valid = (state_q == DOT_RUN) && (fetch_left_q != '0) &&
+  assign list_rd_valid = (state_q == DOT_RUN) && !stopping_q && (fetch_left_q != '0) &&
       (32'(fetch_count_q) + 32'(fetch_inflight_q) < FETCH_DEPTH);
   assign fetch_take = list_rd_valid && list_rd_grant;
 
@@ -88,11 +101,15 @@ module sng_scrub_dot
       fetch_count_q    <= '0;
       fetch_wr_q       <= '0;
       fetch_rd_q       <= '0;
+    end else if (begin_run) begin
+      fetch_left_q     <= count;
+      total_q          <= count;
+      fetch_inflight_q <= 1'b0;
+      fetch_count_q    <= '0;
+      fetch_wr_q       <= '0;
+      fetch_rd_q       <= '0;
     end else begin
-      if (start && state_q == DOT_IDLE) begin
-        fetch_left_q <= count;
-        total_q      <= count;
-      end else if (fetch_take) begin
+      if (fetch_take) begin
         fetch_left_q <= fetch_left_q - 1'b1;
       end
       fetch_inflight_q <= fetch_take;
@@ -107,7 +124,7 @@ module sng_scrub_dot
   end
 
   always_ff @(posedge clk) begin
-    if (start && state_q == DOT_IDLE) begin
+    if (begin_run) begin
       list_rd_addr <= first;
     end else if (fetch_take) begin
       list_rd_addr <= list_rd_addr + 1'b1;
@@ -118,13 +135,47 @@ module sng_scrub_dot
   end
 
   assign head       = fetch_q[fetch_rd_q];
+  assign head_valid = (state_q == DOT_RUN) && !stopping_q && (fetch_count_q != '0);
   assign head_slice = head.leg[GLEG_W-1:LEG_W];
+  assign head_leg   = head.leg[LEG_W-1:0];
+
+  // Check the sort order before an entry is read
+  logic [GLEG_W-1:0] last_key_q;
+  logic              have_last_q;
+  logic              out_of_order;
+
+  assign out_of_order = (32'(head_leg) >= LEGS_PER_SLICE) || (have_last_q && (head.leg <= last_key_q));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have_last_q <= 1'b0;
+      stopping_q  <= 1'b0;
+      order_error <= 1'b0;
+    end else if (begin_run) begin
+      have_last_q <= 1'b0;
+      stopping_q  <= 1'b0;
+      order_error <= 1'b0;
+    end else begin
+      if (fetch_pop) begin
+        have_last_q <= 1'b1;
+      end
+      if (head_valid && out_of_order) begin
+        stopping_q  <= 1'b1;
+        order_error <= 1'b1;
+      end
+      if ((state_q == DOT_RUN) && stop) begin
+        stopping_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_pop) begin
+      last_key_q <= head.leg;
+    end
+  end
 
   // Ask the entry's slice for its leg, keeping the term in that slice's queue
-  logic        [SLICES-1:0]                  req_valid;
-  logic        [SLICES-1:0]                  req_ready;
-  logic        [SLICES-1:0]                  rsp_valid;
-  leg_view_t   [SLICES-1:0]                  rsp_view;
   logic        [SLICES-1:0][ROB_COUNT_W-1:0] held_q;
   logic        [SLICES-1:0][ROB_COUNT_W-1:0] answered_q;
   logic        [SLICES-1:0][  ROB_PTR_W-1:0] rob_wr_q;
@@ -134,16 +185,15 @@ module sng_scrub_dot
   leg_view_t   [SLICES-1:0][  ROB_DEPTH-1:0] view_q;
   logic        [SLICES-1:0]                  push;
   logic        [SLICES-1:0]                  pop;
+  logic        [SLICES-1:0]                  slice_empty;
+
+  assign leg_req_leg = head_leg;
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
-    assign req_valid[slice] = rst_n && (fetch_count_q != '0) && (head_slice == SLICE_W'(slice)) &&
-        (32'(held_q[slice]) < ROB_DEPTH);
-    assign leg[slice].req_valid = req_valid[slice];
-    assign leg[slice].req_leg = head.leg[LEG_W-1:0];
-    assign req_ready[slice] = leg[slice].req_ready;
-    assign rsp_valid[slice] = leg[slice].rsp_valid;
-    assign rsp_view[slice] = leg[slice].rsp;
-    assign push[slice] = req_valid[slice] && req_ready[slice];
+    assign leg_req_valid[slice] = rst_n && head_valid && !out_of_order &&
+        (head_slice == SLICE_W'(slice)) && (32'(held_q[slice]) < ROB_DEPTH);
+    assign push[slice] = leg_req_valid[slice] && leg_req_ready[slice];
+    assign slice_empty[slice] = held_q[slice] == '0;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -156,14 +206,14 @@ module sng_scrub_dot
         if (push[slice]) begin
           rob_wr_q[slice] <= rob_wr_q[slice] + 1'b1;
         end
-        if (rsp_valid[slice]) begin
+        if (leg_rsp_valid[slice]) begin
           rob_rsp_q[slice] <= rob_rsp_q[slice] + 1'b1;
         end
         if (pop[slice]) begin
           rob_rd_q[slice] <= rob_rd_q[slice] + 1'b1;
         end
         held_q[slice] <= held_q[slice] + ROB_COUNT_W'(push[slice]) - ROB_COUNT_W'(pop[slice]);
-        answered_q[slice] <= answered_q[slice] + ROB_COUNT_W'(rsp_valid[slice]) -
+        answered_q[slice] <= answered_q[slice] + ROB_COUNT_W'(leg_rsp_valid[slice]) -
             ROB_COUNT_W'(pop[slice]);
       end
     end
@@ -176,8 +226,8 @@ module sng_scrub_dot
             etf: head.etf
         };
       end
-      if (rsp_valid[slice]) begin
-        view_q[slice][rob_rsp_q[slice]] <= rsp_view[slice];
+      if (leg_rsp_valid[slice]) begin
+        view_q[slice][rob_rsp_q[slice]] <= leg_rsp[slice];
       end
     end
   end
@@ -268,6 +318,7 @@ module sng_scrub_dot
     logic                      etf;
     logic                      bad;
     logic                      speculative;
+    logic [SLOT_W-1:0]         slot;
     logic [WEIGHT_W-1:0]       coverage;
     logic signed [PRICE_W-1:0] bid;
     logic signed [PRICE_W-1:0] ask;
@@ -281,6 +332,7 @@ module sng_scrub_dot
     side_in.etf         = s0_term_q.etf;
     side_in.bad         = (s0_term_q.critical || s0_term_q.etf) && !s0_view_q.counted_fresh;
     side_in.speculative = s0_view_q.speculative;
+    side_in.slot        = s0_view_q.slot;
     side_in.coverage    = '0;
     if (!s0_term_q.etf && s0_view_q.counted_fresh) begin
       side_in.coverage = s0_term_q.weight[WEIGHT_W-1] ? WEIGHT_W'(-s0_term_q.weight) : s0_term_q.weight;
@@ -301,23 +353,26 @@ module sng_scrub_dot
     side_q <= {side_q[MUL_STAGES-2:0], side_in};
   end
 
+  assign quiet = (&slice_empty) && !s0_valid_q && (side_valid_q == '0);
+
   // Accumulate in two halves
   // The carry out of the low half enters the high half a cycle later, so no 80-bit chain is built. One idle
   // cycle after the last term settles the sum.
-  side_t                  side;
-  logic                   term_valid;
-  logic                   nav_term;
-  logic  [     ACC_W-1:0] bid_addend;
-  logic  [     ACC_W-1:0] ask_addend;
-  logic  [ACC_HALF_W-1:0] bid_low_q;
-  logic  [ACC_HALF_W-1:0] bid_high_q;
-  logic                   bid_carry_q;
-  logic  [ACC_HALF_W-1:0] ask_low_q;
-  logic  [ACC_HALF_W-1:0] ask_high_q;
-  logic                   ask_carry_q;
-  logic  [  ACC_HALF_W:0] bid_low_sum;
-  logic  [  ACC_HALF_W:0] ask_low_sum;
-  logic  [     ACC_W-1:0] cash_ext;
+  side_t                                  side;
+  logic                                   term_valid;
+  logic                                   nav_term;
+  logic  [     ACC_W-1:0]                 bid_addend;
+  logic  [     ACC_W-1:0]                 ask_addend;
+  logic  [ACC_HALF_W-1:0]                 bid_low_q;
+  logic  [ACC_HALF_W-1:0]                 bid_high_q;
+  logic                                   bid_carry_q;
+  logic  [ACC_HALF_W-1:0]                 ask_low_q;
+  logic  [ACC_HALF_W-1:0]                 ask_high_q;
+  logic                                   ask_carry_q;
+  logic  [  ACC_HALF_W:0]                 bid_low_sum;
+  logic  [  ACC_HALF_W:0]                 ask_low_sum;
+  logic  [     ACC_W-1:0]                 cash_ext;
+  logic  [     SLOTS-1:0][SLOT_CNT_W-1:0] slot_count_q;
 
   assign side        = side_q[MUL_STAGES-1];
   assign term_valid  = side_valid_q[MUL_STAGES-1];
@@ -332,7 +387,7 @@ module sng_scrub_dot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       summed_q <= '0;
-    end else if (start && state_q == DOT_IDLE) begin
+    end else if (begin_run) begin
       summed_q <= '0;
     end else if (term_valid) begin
       summed_q <= summed_q + 1'b1;
@@ -340,7 +395,7 @@ module sng_scrub_dot
   end
 
   always_ff @(posedge clk) begin
-    if (start && state_q == DOT_IDLE) begin
+    if (begin_run) begin
       bid_low_q             <= cash_ext[ACC_HALF_W-1:0];
       bid_high_q            <= cash_ext[ACC_W-1:ACC_HALF_W];
       bid_carry_q           <= 1'b0;
@@ -353,7 +408,7 @@ module sng_scrub_dot
       result.etf_scaled_ask <= '0;
       result.etf_raw_bid    <= '0;
       result.etf_raw_ask    <= '0;
-      result.speculative    <= 1'b0;
+      slot_count_q          <= '0;
     end else begin
       bid_low_q   <= bid_low_sum[ACC_HALF_W-1:0];
       bid_carry_q <= bid_low_sum[ACC_HALF_W];
@@ -364,7 +419,9 @@ module sng_scrub_dot
       if (term_valid) begin
         result.coverage     <= result.coverage + COV_W'(side.coverage);
         result.bad_critical <= result.bad_critical + CRIT_W'(side.bad);
-        result.speculative  <= result.speculative || side.speculative;
+        if (side.speculative) begin
+          slot_count_q[side.slot] <= slot_count_q[side.slot] + 1'b1;
+        end
         if (side.etf) begin
           result.etf_scaled_bid <= SCALED_W'(bid_product);
           result.etf_scaled_ask <= SCALED_W'(ask_product);
@@ -378,5 +435,6 @@ module sng_scrub_dot
   // Join the halves
   assign result.nav_bid = {bid_high_q, bid_low_q};
   assign result.nav_ask = {ask_high_q, ask_low_q};
+  assign result.slot_count = slot_count_q;
 
 endmodule

@@ -8,15 +8,15 @@ package sng_scrub_pkg;
 
   // Recomputed row of one basket
   typedef struct packed {
-    logic [ACC_W-1:0]           nav_bid;
-    logic [ACC_W-1:0]           nav_ask;
-    logic [COV_W-1:0]           coverage;
-    logic [CRIT_W-1:0]          bad_critical;
-    logic signed [SCALED_W-1:0] etf_scaled_bid;
-    logic signed [SCALED_W-1:0] etf_scaled_ask;
-    logic signed [PRICE_W-1:0]  etf_raw_bid;
-    logic signed [PRICE_W-1:0]  etf_raw_ask;
-    logic                       speculative;
+    logic [ACC_W-1:0]                 nav_bid;
+    logic [ACC_W-1:0]                 nav_ask;
+    logic [COV_W-1:0]                 coverage;
+    logic signed [CRIT_W-1:0]         bad_critical;
+    logic signed [SCALED_W-1:0]       etf_scaled_bid;
+    logic signed [SCALED_W-1:0]       etf_scaled_ask;
+    logic signed [PRICE_W-1:0]        etf_raw_bid;
+    logic signed [PRICE_W-1:0]        etf_raw_ask;
+    logic [SLOTS-1:0][SLOT_CNT_W-1:0] slot_count;
   } scrub_sum_t;
 
   // List entry waiting for its leg
@@ -25,5 +25,12 @@ package sng_scrub_pkg;
     logic                       critical;
     logic                       etf;
   } scrub_term_t;
+
+  // Scrub status shown to the register block
+  typedef struct packed {
+    logic [BASKET_W-1:0] basket;
+    logic                pass_open;
+    logic                swapping;
+  } scrub_status_t;
 
 endpackage

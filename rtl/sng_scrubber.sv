@@ -6,20 +6,21 @@ module sng_scrubber
 #(
     parameter bit SHADOW_EN = 1'b1
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Only the scrub and swap fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                                     cfg,
+    input  cfg_t                                           cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-           sng_ctl_if.unit                           ctl,
-           sng_bg_if.host                            bg       [ BANKS],
-           sng_stream_if.src                         fix_out  [ BANKS],
-           sng_leg_read_if.host                      leg      [SLICES],
-           sng_wset_if.ctl                           wset,
-           sng_host_if.unit                          host,
-    output logic                [EV_SCRUB_COUNT-1:0] events,
-    output logic                                     init_done
+           sng_ctl_if.unit                                 ctl,
+           sng_fix_if.scrubber                             fix      [ BANKS],
+           sng_leg_read_if.host                            leg      [SLICES],
+           sng_wset_if.ctl                                 wset,
+           sng_host_if.unit                                host,
+           sng_table_note_if.scrubber                      note,
+    output logic                      [EV_SCRUB_COUNT-1:0] events,
+    output scrub_status_t                                  status,
+    output logic                                           init_done
 );
 
   localparam int unsigned WEIGHT_SETS = 2;
@@ -31,19 +32,12 @@ module sng_scrubber
 
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_MARK,
-    ST_BARRIER_FIRST,
-    ST_BASKET,
-    ST_BASKET_DATA,
-    ST_UNTOUCH,
+    ST_WORD,
+    ST_WORD_DATA,
+    ST_SEND,
+    ST_WAIT,
     ST_SUM,
-    ST_BARRIER_SECOND,
-    ST_REREAD,
-    ST_DIFF_MERGE,
-    ST_DIFF_LOW,
-    ST_DIFF_HIGH,
-    ST_DECIDE,
-    ST_FIX
+    ST_BARRIER
   } state_e;
 
   state_e                      state_q;
@@ -116,19 +110,27 @@ module sng_scrubber
 
   // Recompute the basket
   logic                             dot_start;
+  logic                             dot_stop;
   logic                             dot_list_valid;
   logic          [SCRUB_ADDR_W-1:0] dot_list_addr;
   logic                             dot_list_grant;
   scrub_entry_t                     dot_list_data;
   logic                             dot_done;
+  logic                             dot_order_error;
   scrub_sum_t                       sum;
   scrub_basket_t                    basket_word_q;
   logic          [             0:0] set_q;
+  logic          [      SLICES-1:0] leg_req_valid;
+  logic          [       LEG_W-1:0] leg_req_leg;
+  logic          [      SLICES-1:0] leg_req_ready;
+  logic          [      SLICES-1:0] leg_rsp_valid;
+  leg_view_t     [      SLICES-1:0] leg_rsp;
 
   sng_scrub_dot u_dot (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (dot_start),
+      .stop         (dot_stop),
       .first        (basket_word_q.first),
       .count        (basket_word_q.count),
       .cash         (basket_word_q.cash),
@@ -136,8 +138,13 @@ module sng_scrubber
       .list_rd_addr (dot_list_addr),
       .list_rd_grant(dot_list_grant),
       .list_rd_data (dot_list_data),
-      .leg          (leg),
+      .leg_req_valid(leg_req_valid),
+      .leg_req_leg  (leg_req_leg),
+      .leg_req_ready(leg_req_ready),
+      .leg_rsp_valid(leg_rsp_valid),
+      .leg_rsp      (leg_rsp),
       .done         (dot_done),
+      .order_error  (dot_order_error),
       .result       (sum)
   );
 
@@ -279,140 +286,155 @@ module sng_scrubber
     end
   end
 
-  // Hold the basket sequence
-  logic     [  BASKET_W-1:0] scrub_next_q;
-  logic                      swapping_q;
-  logic                      swap_active_q;
-  logic     [   BASKETS-1:0] set_sel_q;
-  logic     [INTERVAL_W-1:0] idle_q;
-  logic                      bg_valid_q;
-  bg_req_t                   bg_req_q;
-  logic     [     BANKS-1:0] bg_ready;
-  logic     [     BANKS-1:0] bg_rsp_valid;
-  bg_rsp_t  [     BANKS-1:0] bg_rsp;
-  logic                      bg_granted;
-  logic                      bg_answer;
-  // The rebuilding flag and the slot counts of an answer are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  bg_rsp_t                   answer;
-  acc_row_t                  row_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      fix_valid_q;
-  fix_t                      fix_q;
-  logic     [     BANKS-1:0] fix_ready;
-  logic                      fix_taken;
-  logic     [     SLOTS-1:0] first_mask_q;
-  logic                      spoiled_q;
-  logic     [    BANK_W-1:0] bank_sel;
+  // Hold the pass
+  logic      [  BASKET_W-1:0] scrub_next_q;
+  logic                       swapping_q;
+  logic                       swap_active_q;
+  logic                       flipped_q;
+  logic      [   BASKETS-1:0] set_sel_q;
+  logic      [INTERVAL_W-1:0] idle_q;
+  logic      [    PASS_W-1:0] pass_q;
+  logic                       pass_open_q;
+  logic                       window_q;
+  logic                       abort_q;
+  logic                       fix_valid_q;
+  fix_t                       fix_q;
+  logic      [     BANKS-1:0] fix_ready;
+  logic      [     BANKS-1:0] fix_done_valid;
+  fix_done_t [     BANKS-1:0] fix_done;
+  logic                       fix_taken;
+  logic                       fix_answer;
+  logic      [    BANK_W-1:0] bank_sel;
 
   assign bank_sel   = basket_bank(basket_q);
-  assign bg_granted = bg_valid_q && bg_ready[bank_sel];
-  assign bg_answer  = bg_rsp_valid[bank_sel];
-  assign answer     = bg_rsp[bank_sel];
   assign fix_taken  = fix_valid_q && fix_ready[bank_sel];
+  assign fix_answer = fix_done_valid[bank_sel];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign bg[bank].req_valid  = rst_n && bg_valid_q && (bank_sel == BANK_W'(bank));
-    assign bg[bank].req        = bg_req_q;
-    assign bg_ready[bank]      = bg[bank].req_ready;
-    assign bg_rsp_valid[bank]  = bg[bank].rsp_valid;
-    assign bg_rsp[bank]        = bg[bank].rsp;
-    assign fix_out[bank].valid = rst_n && fix_valid_q && (bank_sel == BANK_W'(bank));
-    assign fix_out[bank].data  = fix_q;
-    assign fix_ready[bank]     = fix_out[bank].ready;
+    assign fix[bank].req_valid  = rst_n && fix_valid_q && (bank_sel == BANK_W'(bank));
+    assign fix[bank].req        = fix_q;
+    assign fix_ready[bank]      = fix[bank].req_ready;
+    assign fix_done_valid[bank] = fix[bank].done_valid;
+    assign fix_done[bank]       = fix[bank].done;
   end
 
-  // Form the differences against the bank
-  // The 80-bit subtract takes two cycles, low half first, to keep each carry chain within one cycle.
-  logic [     ACC_W-1:0] bid_merge_sum_q;
-  logic [     ACC_W-1:0] bid_merge_carry_q;
-  logic [     ACC_W-1:0] ask_merge_sum_q;
-  logic [     ACC_W-1:0] ask_merge_carry_q;
-  logic [  ACC_HALF_W:0] bid_low_q;
-  logic [  ACC_HALF_W:0] ask_low_q;
-  logic [ACC_HALF_W-1:0] bid_high_q;
-  logic [ACC_HALF_W-1:0] ask_high_q;
-  logic [     COV_W-1:0] coverage_diff_q;
-  logic [    CRIT_W-1:0] critical_diff_q;
-  logic                  etf_diff_q;
-  logic [     ACC_W-1:0] bid_diff;
-  logic [     ACC_W-1:0] ask_diff;
-  logic                  mismatch;
+  // Read the legs through the slices' pipelines while the pass is open
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    assign leg[slice].pass_open = pass_open_q;
+    assign leg[slice].pass      = pass_q;
+    assign leg[slice].req_valid = leg_req_valid[slice];
+    assign leg[slice].req_leg   = leg_req_leg;
+    assign leg_req_ready[slice] = leg[slice].req_ready;
+    assign leg_rsp_valid[slice] = leg[slice].rsp_valid;
+    assign leg_rsp[slice]       = leg[slice].rsp;
+  end
 
-  // Subtract a carry-save pair as two inverted addends plus two
-  function automatic logic [2*ACC_W-1:0] negate_merge(input logic [ACC_W-1:0] value,
-                                                      input logic [ACC_W-1:0] sum_in,
-                                                      input logic [ACC_W-1:0] carry_in);
-    logic [ACC_W-1:0] sum_out;
-    logic [ACC_W-2:0] majority;
-    sum_out = value ^ ~sum_in ^ ~carry_in;
-    majority = (value[ACC_W-2:0] & ~sum_in[ACC_W-2:0]) | (value[ACC_W-2:0] & ~carry_in[ACC_W-2:0]) |
-        (~sum_in[ACC_W-2:0] & ~carry_in[ACC_W-2:0]);
-    return {sum_out, majority, 1'b1};
-  endfunction
+  // Match table commands that can spoil the pass
+  scrub_basket_t        word_now;
+  logic          [15:0] range_first;
+  logic          [15:0] range_end;
+  logic                 note_hit_new;
+  logic                 note_hit_held;
+  host_req_t            held_cmd_q;
 
-  always_ff @(posedge clk) begin
-    unique case (state_q)
-      ST_DIFF_MERGE: begin
-        {bid_merge_sum_q, bid_merge_carry_q} <= negate_merge(
-            sum.nav_bid, row_q.nav_bid_sum, row_q.nav_bid_carry
-        );
-        {ask_merge_sum_q, ask_merge_carry_q} <= negate_merge(
-            sum.nav_ask, row_q.nav_ask_sum, row_q.nav_ask_carry
-        );
-        coverage_diff_q <= sum.coverage - row_q.coverage;
-        critical_diff_q <= sum.bad_critical - row_q.bad_critical;
-        etf_diff_q <= (sum.etf_scaled_bid != row_q.etf_scaled_bid) ||
-            (sum.etf_scaled_ask != row_q.etf_scaled_ask) || (sum.etf_raw_bid != row_q.etf_raw_bid) ||
-            (sum.etf_raw_ask != row_q.etf_raw_ask);
+  function automatic logic spoils_pass(input host_req_t cmd, input logic [BASKET_W-1:0] basket,
+                                       input logic [0:0] set, input logic [15:0] first,
+                                       input logic [15:0] last);
+    logic      written;
+    logic      hit;
+    list_row_t row;
+
+    written = cmd.op == HOST_WRITE;
+    row = list_row_t'(cmd.wdata[$bits(list_row_t)-1:0]);
+    hit = 1'b0;
+    unique case (cmd.table_sel)
+      TBL_SCRUB_LIST0, TBL_SCRUB_LIST1: begin
+        hit = written && ((cmd.table_sel == TBL_SCRUB_LIST1) == set[0]) && (cmd.addr >= first) &&
+            (cmd.addr < last);
       end
-      ST_DIFF_LOW: begin
-        bid_low_q <= {1'b0, bid_merge_sum_q[ACC_HALF_W-1:0]} + {1'b0, bid_merge_carry_q[ACC_HALF_W-1:0]} + 1'b1;
-        ask_low_q <= {1'b0, ask_merge_sum_q[ACC_HALF_W-1:0]} + {1'b0, ask_merge_carry_q[ACC_HALF_W-1:0]} + 1'b1;
+      TBL_SCRUB_BASKET: begin
+        hit = written && (cmd.addr[BASKET_W-1:0] == basket) && (cmd.addr[HOST_SET_BIT] == set[0]);
       end
-      ST_DIFF_HIGH: begin
-        bid_high_q <= bid_merge_sum_q[ACC_W-1:ACC_HALF_W] + bid_merge_carry_q[ACC_W-1:ACC_HALF_W] +
-            ACC_HALF_W'(bid_low_q[ACC_HALF_W]);
-        ask_high_q <= ask_merge_sum_q[ACC_W-1:ACC_HALF_W] + ask_merge_carry_q[ACC_W-1:ACC_HALF_W] +
-            ACC_HALF_W'(ask_low_q[ACC_HALF_W]);
+      TBL_LIST0, TBL_LIST1: begin
+        hit = written && ((row[0].basket == basket) || (row[1].basket == basket));
+      end
+      TBL_BASKET_INIT: begin
+        hit = written && (cmd.addr[BASKET_W-1:0] == basket);
+      end
+      TBL_LEG_CONFIG, TBL_INDIRECT: begin
+        hit = written;
+      end
+      TBL_SYMBOL: begin
+        hit = (cmd.op == HOST_INSERT) || (cmd.op == HOST_DELETE);
       end
       default: begin
+        hit = 1'b0;
       end
     endcase
+    return hit;
+  endfunction
+
+  // The word is still on the memory's output in the cycle the window opens
+  assign word_now = scrub_basket_t'(basket_rd_data[set_q]);
+  always_comb begin
+    range_first = 16'(basket_word_q.first);
+    range_end   = 16'(basket_word_q.first) + 16'(basket_word_q.count);
+    if (state_q == ST_WORD_DATA) begin
+      range_first = 16'(word_now.first);
+      range_end   = 16'(word_now.first) + 16'(word_now.count);
+    end
   end
 
-  assign bid_diff = {bid_high_q, bid_low_q[ACC_HALF_W-1:0]};
-  assign ask_diff = {ask_high_q, ask_low_q[ACC_HALF_W-1:0]};
-  assign mismatch = (bid_diff != '0) || (ask_diff != '0) || (coverage_diff_q != '0) ||
-      (critical_diff_q != '0) || etf_diff_q;
+  assign note_hit_new = note.cmd_valid && spoils_pass(
+      note.cmd, basket_q, set_q, range_first, range_end
+  );
+  assign note_hit_held = note.busy && spoils_pass(
+      held_cmd_q, basket_q, set_q, range_first, range_end
+  );
 
-  // Step through one basket
+  always_ff @(posedge clk) begin
+    if (note.cmd_valid) begin
+      held_cmd_q <= note.cmd;
+    end
+  end
+
+  // Step through one pass
   logic last_basket;
   logic interval_done;
   logic scrub_go;
+  logic pass_end;
+  logic window_open;
 
   assign last_basket   = basket_q == BASKET_W'(BASKETS - 1);
   assign interval_done = idle_q >= cfg.scrub_interval;
   assign scrub_go      = init_done && cfg.scrub_enable && interval_done;
-  assign dot_start     = (state_q == ST_UNTOUCH) && !bg_valid_q && bg_answer;
-  assign basket_read   = state_q == ST_BASKET;
+  assign basket_read   = state_q == ST_WORD;
+  assign window_open   = state_q == ST_WORD_DATA;
+  assign dot_start     = (state_q == ST_WAIT) && (fix_q.op == FIX_OPEN) && fix_answer && !abort_q;
+  assign dot_stop      = abort_q;
+  assign barrier_start = (state_q == ST_SUM) && dot_done && !abort_q && !dot_order_error;
 
-  always_comb begin
-    barrier_start = 1'b0;
-    if ((state_q == ST_MARK) && !bg_valid_q && bg_answer) begin
-      barrier_start = 1'b1;
-    end
-    if ((state_q == ST_IDLE) && !swap_active_q && scrub_go) begin
-      barrier_start = 1'b1;
-    end
-    if ((state_q == ST_SUM) && dot_done) begin
-      barrier_start = 1'b1;
-    end
-    if ((state_q == ST_DECIDE) && swapping_q && spoiled_q) begin
-      barrier_start = 1'b1;
-    end
-    if ((state_q == ST_FIX) && fix_taken && swapping_q && etf_diff_q) begin
-      barrier_start = 1'b1;
+  assign pass_end      = (state_q == ST_WAIT) && (fix_q.op != FIX_OPEN) && fix_answer;
+
+  // Close the window to table commands once the check is sent
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_q <= 1'b0;
+      abort_q  <= 1'b0;
+    end else begin
+      if (window_open) begin
+        window_q <= 1'b1;
+        abort_q  <= note_hit_new || note_hit_held;
+      end else if (window_q && note_hit_new) begin
+        abort_q <= 1'b1;
+      end
+      if ((state_q == ST_BARRIER) && barrier_clear) begin
+        window_q <= 1'b0;
+      end
+      if (pass_end) begin
+        window_q <= 1'b0;
+        abort_q  <= 1'b0;
+      end
     end
   end
 
@@ -423,16 +445,18 @@ module sng_scrubber
       scrub_next_q  <= '0;
       swapping_q    <= 1'b0;
       swap_active_q <= 1'b0;
+      flipped_q     <= 1'b0;
       set_sel_q     <= '0;
       idle_q        <= '0;
-      bg_valid_q    <= 1'b0;
+      pass_q        <= '0;
+      pass_open_q   <= 1'b0;
       fix_valid_q   <= 1'b0;
       events        <= '0;
     end else begin
       events <= '0;
 
-      if (bg_granted) begin
-        bg_valid_q <= 1'b0;
+      if (fix_taken) begin
+        fix_valid_q <= 1'b0;
       end
 
       if (SHADOW_EN && cfg.swap_start && init_done) begin
@@ -446,154 +470,132 @@ module sng_scrubber
       unique case (state_q)
         ST_IDLE: begin
           if (swap_active_q) begin
-            swapping_q          <= 1'b1;
-            basket_q            <= '0;
-            bg_valid_q          <= 1'b1;
-            bg_req_q            <= '0;
-            bg_req_q.op         <= BG_SET_REBUILD;
-            bg_req_q.row        <= '0;
-            bg_req_q.rebuilding <= 1'b1;
-            state_q             <= ST_MARK;
+            swapping_q <= 1'b1;
+            flipped_q  <= 1'b0;
+            basket_q   <= '0;
+            pass_q     <= pass_q + 1'b1;
+            state_q    <= ST_WORD;
           end else if (scrub_go) begin
             swapping_q <= 1'b0;
             basket_q   <= scrub_next_q;
-            state_q    <= ST_BARRIER_FIRST;
+            pass_q     <= pass_q + 1'b1;
+            state_q    <= ST_WORD;
           end
         end
 
-        // Mark rebuilding, then move the basket to the other set
-        ST_MARK: begin
-          if (!bg_valid_q && bg_answer) begin
-            set_sel_q[basket_q] <= !set_sel_q[basket_q];
-            state_q             <= ST_BARRIER_FIRST;
-          end
-        end
-
-        ST_BARRIER_FIRST: begin
-          if (barrier_clear) begin
-            state_q <= ST_BASKET;
-          end
-        end
-
-        ST_BASKET: begin
+        ST_WORD: begin
           if (basket_grant) begin
-            state_q <= ST_BASKET_DATA;
+            state_q <= ST_WORD_DATA;
           end
         end
 
-        // Clear the touched flag before any leg is read
-        ST_BASKET_DATA: begin
-          basket_word_q <= scrub_basket_t'(basket_rd_data[set_q]);
-          bg_valid_q    <= 1'b1;
-          bg_req_q      <= '0;
-          bg_req_q.op   <= BG_READ_UNTOUCH;
-          bg_req_q.row  <= basket_row(basket_q);
-          state_q       <= ST_UNTOUCH;
+        // Open the pass in the basket's bank
+        ST_WORD_DATA: begin
+          basket_word_q <= word_now;
+          fix_valid_q   <= 1'b1;
+          fix_q         <= '0;
+          fix_q.op      <= FIX_OPEN;
+          fix_q.basket  <= basket_q;
+          fix_q.pass    <= pass_q;
+          fix_q.swap    <= swapping_q;
+          state_q       <= ST_SEND;
         end
 
-        ST_UNTOUCH: begin
-          if (!bg_valid_q && bg_answer) begin
-            first_mask_q <= answer.slot_mask;
-            state_q      <= ST_SUM;
+        ST_SEND: begin
+          if (fix_taken) begin
+            state_q <= ST_WAIT;
           end
         end
 
+        ST_WAIT: begin
+          if (fix_answer) begin
+            unique case (fix_q.op)
+              FIX_OPEN: begin
+                pass_open_q <= 1'b1;
+                if (swapping_q && !flipped_q) begin
+                  set_sel_q[basket_q] <= !set_sel_q[basket_q];
+                  flipped_q           <= 1'b1;
+                end
+                if (abort_q) begin
+                  fix_valid_q <= 1'b1;
+                  fix_q.op    <= FIX_ABORT;
+                  state_q     <= ST_SEND;
+                end else begin
+                  state_q <= ST_SUM;
+                end
+              end
+
+              // Retry the same basket at once, unless a swap waits for the scrub pass to end
+              default: begin
+                pass_open_q <= 1'b0;
+                if (fix_q.op == FIX_ABORT && abort_q) begin
+                  events[EV_SCRUB_RETRY] <= 1'b1;
+                  if (!swapping_q && swap_active_q) begin
+                    state_q <= ST_IDLE;
+                  end else begin
+                    pass_q  <= pass_q + 1'b1;
+                    state_q <= ST_WORD;
+                  end
+                end else begin
+                  if (fix_q.op == FIX_ABORT) begin
+                    events[EV_SCRUB_ORDER] <= 1'b1;
+                  end else if (!swapping_q) begin
+                    events[EV_SCRUB_PASS]    <= !fix_done[bank_sel].mismatch;
+                    events[EV_SCRUB_CORRECT] <= fix_done[bank_sel].mismatch;
+                  end
+                  if (!swapping_q) begin
+                    scrub_next_q <= basket_q + 1'b1;
+                    idle_q       <= '0;
+                    state_q      <= ST_IDLE;
+                  end else if (last_basket) begin
+                    events[EV_SCRUB_SWAP] <= 1'b1;
+                    swap_active_q         <= 1'b0;
+                    swapping_q            <= 1'b0;
+                    idle_q                <= '0;
+                    state_q               <= ST_IDLE;
+                  end else begin
+                    basket_q  <= basket_q + 1'b1;
+                    flipped_q <= 1'b0;
+                    pass_q    <= pass_q + 1'b1;
+                    state_q   <= ST_WORD;
+                  end
+                end
+              end
+            endcase
+          end
+        end
+
+        // End the pass early on a spoiling command or a list out of order
         ST_SUM: begin
           if (dot_done) begin
-            state_q <= ST_BARRIER_SECOND;
-          end
-        end
-
-        ST_BARRIER_SECOND: begin
-          if (barrier_clear) begin
-            bg_valid_q   <= 1'b1;
-            bg_req_q     <= '0;
-            bg_req_q.op  <= BG_READ;
-            bg_req_q.row <= basket_row(basket_q);
-            state_q      <= ST_REREAD;
-          end
-        end
-
-        ST_REREAD: begin
-          if (!bg_valid_q && bg_answer) begin
-            row_q <= answer.row;
-            spoiled_q <= answer.touched || (answer.slot_mask != '0) || (first_mask_q != '0) || sum.speculative;
-            state_q <= ST_DIFF_MERGE;
-          end
-        end
-
-        ST_DIFF_MERGE: begin
-          state_q <= ST_DIFF_LOW;
-        end
-
-        ST_DIFF_LOW: begin
-          state_q <= ST_DIFF_HIGH;
-        end
-
-        ST_DIFF_HIGH: begin
-          state_q <= ST_DECIDE;
-        end
-
-        // Retry, pass or correct the basket
-        ST_DECIDE: begin
-          if (spoiled_q) begin
-            events[EV_SCRUB_RETRY] <= 1'b1;
-            if (swapping_q) begin
-              state_q <= ST_BARRIER_FIRST;
+            if (abort_q || dot_order_error) begin
+              fix_valid_q <= 1'b1;
+              fix_q.op    <= FIX_ABORT;
+              state_q     <= ST_SEND;
             end else begin
-              scrub_next_q <= basket_q + 1'b1;
-              idle_q       <= '0;
-              state_q      <= ST_IDLE;
+              state_q <= ST_BARRIER;
             end
-          end else if (mismatch || swapping_q) begin
-            events[EV_SCRUB_CORRECT] <= mismatch && !swapping_q;
-            fix_valid_q              <= 1'b1;
-            fix_q.basket             <= basket_q;
-            fix_q.d_nav_bid          <= bid_diff;
-            fix_q.d_nav_ask          <= ask_diff;
-            fix_q.d_coverage         <= coverage_diff_q;
-            fix_q.d_bad_critical     <= critical_diff_q;
-            fix_q.etf_write          <= etf_diff_q;
-            fix_q.etf_scaled_bid     <= sum.etf_scaled_bid;
-            fix_q.etf_scaled_ask     <= sum.etf_scaled_ask;
-            fix_q.etf_raw_bid        <= sum.etf_raw_bid;
-            fix_q.etf_raw_ask        <= sum.etf_raw_ask;
-            fix_q.rebuild_clear      <= swapping_q && !etf_diff_q;
-            state_q                  <= ST_FIX;
-          end else begin
-            events[EV_SCRUB_PASS] <= 1'b1;
-            scrub_next_q          <= basket_q + 1'b1;
-            idle_q                <= '0;
-            state_q               <= ST_IDLE;
           end
         end
 
-        // A rebuild that had to write the ETF fields is checked again, because a walk may have
-        // reached the basket first and kept the bank from writing them
-        ST_FIX: begin
-          if (fix_taken) begin
-            fix_valid_q <= 1'b0;
-            if (!swapping_q) begin
-              scrub_next_q <= basket_q + 1'b1;
-              idle_q       <= '0;
-              state_q      <= ST_IDLE;
-            end else if (etf_diff_q) begin
-              state_q <= ST_BARRIER_FIRST;
-            end else if (last_basket) begin
-              events[EV_SCRUB_SWAP] <= 1'b1;
-              swap_active_q         <= 1'b0;
-              swapping_q            <= 1'b0;
-              idle_q                <= '0;
-              state_q               <= ST_IDLE;
-            end else begin
-              basket_q            <= basket_q + 1'b1;
-              bg_valid_q          <= 1'b1;
-              bg_req_q            <= '0;
-              bg_req_q.op         <= BG_SET_REBUILD;
-              bg_req_q.row        <= basket_row(basket_q + 1'b1);
-              bg_req_q.rebuilding <= 1'b1;
-              state_q             <= ST_MARK;
-            end
+        ST_BARRIER: begin
+          if (abort_q || note_hit_new) begin
+            fix_valid_q <= 1'b1;
+            fix_q.op    <= FIX_ABORT;
+            state_q     <= ST_SEND;
+          end else if (barrier_clear) begin
+            fix_valid_q          <= 1'b1;
+            fix_q.op             <= FIX_CHECK;
+            fix_q.nav_bid        <= sum.nav_bid;
+            fix_q.nav_ask        <= sum.nav_ask;
+            fix_q.coverage       <= sum.coverage;
+            fix_q.bad_critical   <= sum.bad_critical;
+            fix_q.etf_scaled_bid <= sum.etf_scaled_bid;
+            fix_q.etf_scaled_ask <= sum.etf_scaled_ask;
+            fix_q.etf_raw_bid    <= sum.etf_raw_bid;
+            fix_q.etf_raw_ask    <= sum.etf_raw_ask;
+            fix_q.slot_count     <= swapping_q ? sum.slot_count : '0;
+            state_q              <= ST_SEND;
           end
         end
 
@@ -604,9 +606,10 @@ module sng_scrubber
     end
   end
 
-  assign set_q = SHADOW_EN ? set_sel_q[basket_q] : 1'b0;
+  // Read the new set from the open onwards, before the basket's bit has flipped
+  assign set_q = SHADOW_EN ? (set_sel_q[basket_q] ^ (swapping_q && !flipped_q)) : 1'b0;
 
-  // Drive the weight-set bits
+  // Drive the weight-set bits and the status
   if (SHADOW_EN) begin : g_shadow
     assign wset.set_sel     = set_sel_q;
     assign wset.swap_active = swap_active_q;
@@ -614,5 +617,11 @@ module sng_scrubber
     assign wset.set_sel     = '0;
     assign wset.swap_active = 1'b0;
   end
+
+  assign status = '{
+          basket: basket_q,
+          pass_open: pass_open_q,
+          swapping: SHADOW_EN && swap_active_q
+      };
 
 endmodule
