@@ -1,5 +1,7 @@
-"""Exact recompute of basket rows and of the walks that keep them, written from the specification."""
+"""Scrub pass arithmetic from the specification, and models of the slices' read ports and the banks' fix ports."""
 
+import collections
+import random
 from dataclasses import dataclass, field
 
 from bank_types import Layout, to_signed, to_unsigned
@@ -9,19 +11,42 @@ COV_BITS = 48
 CRIT_BITS = 16
 SCALED_BITS = 64
 PRICE_BITS = 32
+SLOT_COUNT_BITS = 6
 BASKETS = 1024
 BANKS = 8
+SLICES = 4
+SLOTS = 8
+EPOCHS = 4
 LEG_BITS = 12
+LEGS_PER_SLICE = 2560
+PASS_BITS = 4
 SCRUB_ENTRIES = 32768
 
-TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SCRUB_BASKET = 7, 8, 9
-EV_PASS, EV_CORRECT, EV_RETRY, EV_SWAP = range(4)
+HOST_READ, HOST_WRITE, HOST_INSERT, HOST_DELETE = range(4)
+(TBL_SYMBOL, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_BASKET, TBL_BASKET_INIT, TBL_SCRUB_LIST0,
+ TBL_SCRUB_LIST1, TBL_SCRUB_BASKET, TBL_INDIRECT, TBL_CHANNEL) = range(12)
+EV_PASS, EV_CORRECT, EV_RETRY, EV_SWAP, EV_ORDER = range(5)
+FIX_OPEN, FIX_CHECK, FIX_ABORT = range(3)
 
 HOST_REQ = Layout(("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
 HOST_RSP = Layout(("error", 1), ("rdata", 192))
-LEG_VIEW = Layout(("bid", 32), ("ask", 32), ("counted_fresh", 1), ("speculative", 1))
+LEG_VIEW = Layout(("bid", 32), ("ask", 32), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
 SCRUB_ENTRY = Layout(("leg", 14), ("weight", 32), ("critical", 1), ("etf", 1))
 SCRUB_BASKET = Layout(("cash", 64), ("first", 15), ("count", 14))
+LIST_ENTRY = Layout(("basket", 10), ("weight", 32), ("critical", 1), ("etf", 1))
+LIST_ROW = Layout(("entry1", LIST_ENTRY), ("entry0", LIST_ENTRY))
+FIX = Layout(("op", 2), ("basket", 10), ("pass_number", 4), ("swap", 1), ("nav_bid", 80), ("nav_ask", 80),
+             ("coverage", 48), ("bad_critical", 16), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64),
+             ("etf_raw_bid", 32), ("etf_raw_ask", 32), ("slot_count", 48))
+FIX_DONE = Layout(("op", 2), ("mismatch", 1))
+STATUS = Layout(("basket", 10), ("pass_open", 1), ("swapping", 1))
+
+ROW_FIELDS = ("nav_bid", "nav_ask", "coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid",
+              "etf_raw_ask")
+FIELD_BITS = {"nav_bid": ACC_BITS, "nav_ask": ACC_BITS, "coverage": COV_BITS, "bad_critical": CRIT_BITS,
+              "etf_scaled_bid": SCALED_BITS, "etf_scaled_ask": SCALED_BITS, "etf_raw_bid": PRICE_BITS,
+              "etf_raw_ask": PRICE_BITS}
+ETF_FIELDS = ("etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask")
 
 
 @dataclass
@@ -45,9 +70,7 @@ class Entry:
 class Basket:
     cash: int = 0
     entries: list = field(default_factory=list)
-
-    def critical_count(self):
-        return sum(1 for entry in self.entries if entry.critical or entry.etf)
+    first: int = 0
 
 
 @dataclass
@@ -56,14 +79,63 @@ class Leg:
     ask: int = 0
     fresh: bool = False
     speculative: bool = False
+    slot: int = 0
 
     def word(self):
         return LEG_VIEW.pack(bid=self.bid, ask=self.ask, counted_fresh=int(self.fresh),
-                             speculative=int(self.speculative))
+                             speculative=int(self.speculative), slot=self.slot)
+
+
+def contribution(entry, leg):
+    """What one entry adds to its basket, as the table under Walks and the invariant under Accumulators say."""
+    if entry.etf:
+        return {"nav_bid": 0, "nav_ask": 0, "coverage": 0, "bad_critical": 0 if leg.fresh else 1}
+    low, high = (leg.bid, leg.ask) if entry.weight >= 0 else (leg.ask, leg.bid)
+    return {"nav_bid": entry.weight * low, "nav_ask": entry.weight * high,
+            "coverage": abs(entry.weight) if leg.fresh else 0,
+            "bad_critical": 1 if entry.critical and not leg.fresh else 0}
+
+
+def etf_fields(entry, leg):
+    return {"etf_scaled_bid": entry.weight * leg.bid, "etf_scaled_ask": entry.weight * leg.ask,
+            "etf_raw_bid": leg.bid, "etf_raw_ask": leg.ask}
+
+
+def recompute(basket, views):
+    """Row of a basket from the views of its legs, its weights and cash, reduced to the field widths."""
+    row = {name: 0 for name in ROW_FIELDS}
+    row["nav_bid"] = row["nav_ask"] = basket.cash
+    counts = [0] * SLOTS
+    for entry in basket.entries:
+        leg = views[entry.key]
+        for name, value in contribution(entry, leg).items():
+            row[name] += value
+        if entry.etf:
+            row.update(etf_fields(entry, leg))
+        if leg.speculative:
+            counts[leg.slot] += 1
+    row = {name: to_unsigned(value, FIELD_BITS[name]) for name, value in row.items()}
+    return row, counts
+
+
+def pack_counts(counts):
+    word = 0
+    for slot in reversed(range(SLOTS)):
+        word = (word << SLOT_COUNT_BITS) | to_unsigned(counts[slot], SLOT_COUNT_BITS)
+    return word
+
+
+def unpack_counts(word):
+    return [(word >> (SLOT_COUNT_BITS * slot)) & ((1 << SLOT_COUNT_BITS) - 1) for slot in range(SLOTS)]
+
+
+def sorted_ok(entries):
+    keys = [(entry.slice << LEG_BITS) | entry.leg for entry in entries]
+    return all(entry.leg < LEGS_PER_SLICE for entry in entries) and all(a < b for a, b in zip(keys, keys[1:]))
 
 
 class World:
-    """Both weight sets, the committed legs and the set each basket is on."""
+    """Both weight sets, the legs as the slices hold them, and the set each basket is on."""
 
     def __init__(self):
         self.sets = [{}, {}]
@@ -73,85 +145,327 @@ class World:
     def basket(self, number, weight_set):
         return self.sets[weight_set].get(number, Basket())
 
+    def leg(self, key):
+        return self.legs.setdefault(key, Leg())
+
     def expected(self, number, weight_set=None):
         if weight_set is None:
             weight_set = self.set_sel[number]
         basket = self.basket(number, weight_set)
-        nav_bid = nav_ask = basket.cash
-        coverage = bad = 0
-        etf = {"etf_scaled_bid": 0, "etf_scaled_ask": 0, "etf_raw_bid": 0, "etf_raw_ask": 0}
-        for entry in basket.entries:
-            leg = self.legs.get(entry.key, Leg())
-            if entry.etf:
-                etf = {"etf_scaled_bid": entry.weight * leg.bid, "etf_scaled_ask": entry.weight * leg.ask,
-                       "etf_raw_bid": leg.bid, "etf_raw_ask": leg.ask}
-            elif entry.weight >= 0:
-                nav_bid += entry.weight * leg.bid
-                nav_ask += entry.weight * leg.ask
-            else:
-                nav_bid += entry.weight * leg.ask
-                nav_ask += entry.weight * leg.bid
-            if not entry.etf and leg.fresh:
-                coverage += abs(entry.weight)
-            if (entry.critical or entry.etf) and not leg.fresh:
-                bad += 1
-        row = {"nav_bid": to_unsigned(nav_bid, ACC_BITS), "nav_ask": to_unsigned(nav_ask, ACC_BITS),
-               "coverage": to_unsigned(coverage, COV_BITS), "bad_critical": to_unsigned(bad, CRIT_BITS)}
-        row["etf_scaled_bid"] = to_unsigned(etf["etf_scaled_bid"], SCALED_BITS)
-        row["etf_scaled_ask"] = to_unsigned(etf["etf_scaled_ask"], SCALED_BITS)
-        row["etf_raw_bid"] = to_unsigned(etf["etf_raw_bid"], PRICE_BITS)
-        row["etf_raw_ask"] = to_unsigned(etf["etf_raw_ask"], PRICE_BITS)
-        return row
+        return recompute(basket, {entry.key: self.leg(entry.key) for entry in basket.entries})[0]
 
-    def tick(self, key, bid, ask, fresh):
-        """Commit a leg change and return the updates its walk sends, one per list entry."""
-        old = self.legs.setdefault(key, Leg())
-        d_bid, d_ask = bid - old.bid, ask - old.ask
-        change = 0
-        if fresh and not old.fresh:
-            change = 1
-        elif old.fresh and not fresh:
-            change = -1
-        old.bid, old.ask, old.fresh = bid, ask, fresh
-        updates = []
+    def members(self, key):
+        """Baskets whose active list holds the leg, with the entry."""
+        found = []
         for number in sorted(set(self.sets[0]) | set(self.sets[1])):
-            basket = self.sets[self.set_sel[number]].get(number)
-            if basket is None:
+            for entry in self.basket(number, self.set_sel[number]).entries:
+                if entry.key == key:
+                    found.append((number, entry))
+        return found
+
+
+class Row:
+    def __init__(self):
+        self.fields = {name: 0 for name in ROW_FIELDS}
+        self.slot_mask = 0
+        self.slot_counts = [0] * SLOTS
+        self.rebuilding = 0
+
+
+class Capture:
+    def __init__(self, basket, pass_number):
+        self.basket = basket
+        self.pass_number = pass_number
+        self.fields = {name: 0 for name in ROW_FIELDS}
+        self.etf_written = False
+        self.count_changes = [0] * SLOTS
+
+
+class Environment:
+    """Slices' read ports and banks' fix ports, stepped once a cycle at the falling edge."""
+
+    def __init__(self, dut, world, rng, log):
+        self.dut = dut
+        self.world = world
+        self.rng = rng
+        self.log = log
+        self.cycle = 0
+        self.rows = collections.defaultdict(Row)
+        self.capture = [None] * BANKS
+        self.read_latency = (2, 4)
+        self.read_ready_chance = 1.0
+        self.fix_latency = (2, 5)
+        self.fix_ready_chance = 1.0
+        self.epoch = 0
+        self.epoch_period = 8
+        self.epoch_timer = 0
+        self.epoch_busy = [0] * EPOCHS
+        self.epoch_hold = [0] * EPOCHS
+        self.slice_queue = [collections.deque() for _ in range(SLICES)]
+        self.cursor = [-1] * SLICES
+        self.reads = []
+        self.fix_queue = collections.deque()
+        self.fix_waiting = False
+        self.fix_log = []
+        self.walks = []
+        self.last_due = {}
+        self.changes = collections.deque()
+        self.pass_state = False
+        self.pass_number = None
+        self.last_pass = None
+        self.open_basket = None
+        self.mismatches = 0
+        self.matches = 0
+        self.errors = []
+        self.running = True
+        self.on_check = None
+        self.refresh_set = None
+
+    # Model checks
+    def fail(self, text):
+        self.errors.append(f"cycle {self.cycle}: {text}")
+
+    def check_clean(self):
+        assert not self.errors, "; ".join(self.errors[:5])
+
+    # Walks of one leg change, formed now
+    def apply_change(self, key, leg, lag, pass_open):
+        old = self.world.leg(key)
+        marked = pass_open and key[1] <= self.cursor[key[0]]
+        epoch = self.epoch
+        due = max(self.cycle + lag, self.last_due.get(key, 0))
+        self.last_due[key] = due
+        for number, entry in self.world.members(key):
+            before = contribution(entry, old)
+            after = contribution(entry, leg)
+            delta = {name: after[name] - before[name] for name in before}
+            etf = etf_fields(entry, leg) if entry.etf else None
+            self.walks.append((due, number, delta, etf, self.pass_number if marked else None, epoch))
+            self.epoch_busy[epoch] += 1
+        self.world.legs[key] = leg
+
+    def land_walks(self):
+        keep = []
+        for walk in self.walks:
+            due, number, delta, etf, mark, epoch = walk
+            if due > self.cycle:
+                keep.append(walk)
                 continue
-            for entry in basket.entries:
-                if entry.key != key:
-                    continue
-                update = {"kind": 0, "basket": number, "etf": int(entry.etf), "raw_bid": 0, "raw_ask": 0,
-                          "cov": 0, "crit": 0}
-                if entry.etf:
-                    update.update(prod_bid=entry.weight * bid, prod_ask=entry.weight * ask, raw_bid=bid,
-                                  raw_ask=ask)
-                elif entry.weight >= 0:
-                    update.update(prod_bid=entry.weight * d_bid, prod_ask=entry.weight * d_ask)
+            row = self.rows[number]
+            for name, value in delta.items():
+                row.fields[name] = to_unsigned(row.fields[name] + value, FIELD_BITS[name])
+            if etf:
+                row.fields.update({name: to_unsigned(value, FIELD_BITS[name]) for name, value in etf.items()})
+            capture = self.capture[number % BANKS]
+            if mark is not None and capture and capture.basket == number and capture.pass_number == mark:
+                for name, value in delta.items():
+                    capture.fields[name] += value
+                if etf:
+                    capture.fields.update(etf)
+                    capture.etf_written = True
+            self.epoch_busy[epoch] -= 1
+        self.walks = keep
+
+    # Bank side of one pass command
+    def apply_fix(self, bank, fix):
+        number = fix["basket"]
+        row = self.rows[number]
+        mismatch = 0
+        if fix["op"] == FIX_OPEN:
+            self.capture[bank] = Capture(number, fix["pass_number"])
+            if fix["swap"]:
+                row.rebuilding = 1
+        elif fix["op"] == FIX_CHECK:
+            capture = self.capture[bank]
+            if capture is None or capture.basket != number:
+                self.fail(f"check of basket {number} with no open pass")
+                capture = Capture(number, fix["pass_number"])
+            target = {}
+            for name in ROW_FIELDS:
+                if name in ETF_FIELDS and capture.etf_written:
+                    value = capture.fields[name]
+                elif name in ETF_FIELDS:
+                    value = fix[name]
                 else:
-                    update.update(prod_bid=entry.weight * d_ask, prod_ask=entry.weight * d_bid)
-                if not entry.etf:
-                    update["cov"] = change * abs(entry.weight)
-                if entry.critical or entry.etf:
-                    update["crit"] = -change
-                updates.append(update)
-        return updates
+                    value = fix[name] + capture.fields[name]
+                target[name] = to_unsigned(value, FIELD_BITS[name])
+            mismatch = int(target != row.fields)
+            if mismatch or fix["swap"]:
+                row.fields = target
+            if fix["swap"]:
+                counts = unpack_counts(fix["slot_count"])
+                for slot in range(SLOTS):
+                    total = to_unsigned(counts[slot] + capture.count_changes[slot], SLOT_COUNT_BITS)
+                    row.slot_counts[slot] = total
+                    if total:
+                        row.slot_mask |= 1 << slot
+                row.rebuilding = 0
+            self.capture[bank] = None
+            if not fix["swap"]:
+                self.mismatches += mismatch
+                self.matches += 1 - mismatch
+        else:
+            self.capture[bank] = None
+        return mismatch
 
+    # Drain epochs
+    def step_epochs(self):
+        busy = [self.epoch_busy[index] + self.epoch_hold[index] for index in range(EPOCHS)]
+        following = (self.epoch + 1) % EPOCHS
+        if self.epoch_timer >= self.epoch_period - 1 and not busy[following]:
+            self.epoch = following
+            self.epoch_timer = 0
+        elif self.epoch_timer < self.epoch_period - 1:
+            self.epoch_timer += 1
+        drained = 0
+        for index in range(EPOCHS):
+            if index != self.epoch and not busy[index]:
+                drained |= 1 << index
+        self.dut.epoch.value = self.epoch
+        self.dut.drained.value = drained
 
-def bank_row(rsp):
-    """Fold the carry-save NAV of a background answer into plain values."""
-    row = rsp["row"]
-    return {
-        "nav_bid": (row["nav_bid_sum"] + row["nav_bid_carry"]) % (1 << ACC_BITS),
-        "nav_ask": (row["nav_ask_sum"] + row["nav_ask_carry"]) % (1 << ACC_BITS),
-        "coverage": row["coverage"],
-        "bad_critical": row["bad_critical"],
-        "etf_scaled_bid": row["etf_scaled_bid"],
-        "etf_scaled_ask": row["etf_scaled_ask"],
-        "etf_raw_bid": row["etf_raw_bid"],
-        "etf_raw_ask": row["etf_raw_ask"],
-    }
+    def check_pass_signals(self, pass_open, pass_number):
+        if pass_open != self.pass_state:
+            self.fail(f"pass_open {pass_open}, the answers given call for {int(self.pass_state)}")
+        if pass_open and self.pass_number is not None and pass_number != self.pass_number:
+            self.fail(f"read port shows pass {pass_number} in pass {self.pass_number}")
 
+    def serve_reads(self, pass_open):
+        dut = self.dut
+        valid = int(dut.leg_req_valid.value)
+        leg_index = int(dut.leg_req_leg.value) if valid else 0
+        ready = 0
+        for index in range(SLICES):
+            if self.rng.random() < self.read_ready_chance:
+                ready |= 1 << index
+        dut.leg_req_ready.value = ready
+        for index in range(SLICES):
+            if valid >> index & 1 and ready >> index & 1:
+                if not pass_open:
+                    self.fail(f"read of slice {index} leg {leg_index} with no pass open")
+                key = (index, leg_index)
+                view = self.world.leg(key)
+                view = Leg(view.bid, view.ask, view.fresh, view.speculative, view.slot)
+                self.reads.append((self.pass_number, key, view))
+                self.cursor[index] = max(self.cursor[index], leg_index)
+                due = self.cycle + self.rng.randint(*self.read_latency)
+                if self.slice_queue[index]:
+                    due = max(due, self.slice_queue[index][-1][0] + 1)
+                self.slice_queue[index].append((due, view.word()))
 
-def signed_nav(value):
-    return to_signed(value, ACC_BITS)
+    def answer_reads(self):
+        rsp_valid = 0
+        words = 0
+        for index in range(SLICES):
+            queue = self.slice_queue[index]
+            if queue and queue[0][0] <= self.cycle:
+                _, word = queue.popleft()
+                rsp_valid |= 1 << index
+                words |= word << (LEG_VIEW.width * index)
+        self.dut.leg_rsp_valid.value = rsp_valid
+        self.dut.leg_rsp_data.value = words
+
+    def serve_fixes(self):
+        dut = self.dut
+        valid = int(dut.fix_req_valid.value)
+        ready = 0xFF if self.rng.random() < self.fix_ready_chance else 0
+        dut.fix_req_ready.value = ready
+        if valid & ready:
+            bank = (valid & ready).bit_length() - 1
+            if valid & (valid - 1):
+                self.fail(f"pass command offered to several banks {valid:#x}")
+            fix = FIX.unpack(int(dut.fix_req_data.value))
+            if fix["basket"] % BANKS != bank:
+                self.fail(f"command for basket {fix['basket']} sent to bank {bank}")
+            if self.fix_waiting:
+                self.fail("pass command sent before the previous one was answered")
+            self.fix_waiting = True
+            fix["cycle"] = self.cycle
+            self.fix_log.append(fix)
+            self.fix_queue.append((self.cycle + self.rng.randint(*self.fix_latency), bank, fix))
+
+    def answer_fixes(self):
+        dut = self.dut
+        dut.fix_done_valid.value = 0
+        if self.fix_queue and self.fix_queue[0][0] <= self.cycle:
+            _, bank, fix = self.fix_queue.popleft()
+            self.land_walks()
+            if fix["op"] == FIX_CHECK and self.on_check:
+                self.on_check(fix)
+            mismatch = self.apply_fix(bank, fix)
+            fix["mismatch"] = mismatch
+            dut.fix_done_valid.value = 1 << bank
+            dut.fix_done_data.value = FIX_DONE.pack(op=fix["op"], mismatch=mismatch)
+            self.fix_waiting = False
+            if fix["op"] == FIX_OPEN:
+                if self.last_pass is not None and fix["pass_number"] != (self.last_pass + 1) % (1 << PASS_BITS):
+                    self.fail(f"pass {fix['pass_number']} follows pass {self.last_pass}")
+                self.last_pass = fix["pass_number"]
+                self.pass_number = fix["pass_number"]
+                self.open_basket = fix["basket"]
+                self.cursor = [-1] * SLICES
+                self.reads = []
+                self.pass_state = True
+                if fix["swap"]:
+                    self.refresh_set = fix["basket"]
+            else:
+                if fix["pass_number"] != self.pass_number:
+                    self.fail(f"close of pass {fix['pass_number']} in pass {self.pass_number}")
+                self.pass_state = False
+
+    async def run(self, clock_edge):
+        dut = self.dut
+        while self.running:
+            await clock_edge()
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                self.reset_ports()
+                continue
+            if self.refresh_set is not None:
+                self.world.set_sel[self.refresh_set] = int(dut.set_sel.value) >> self.refresh_set & 1
+                self.refresh_set = None
+            pass_open = bool(int(dut.pass_open.value))
+            self.check_pass_signals(pass_open, int(dut.pass_number.value))
+            self.serve_reads(pass_open)
+            while self.changes:
+                key, leg, lag = self.changes.popleft()
+                self.apply_change(key, leg, lag, pass_open)
+            self.land_walks()
+            self.answer_reads()
+            self.serve_fixes()
+            self.answer_fixes()
+            self.step_epochs()
+
+    def reset_ports(self):
+        dut = self.dut
+        self.slice_queue = [collections.deque() for _ in range(SLICES)]
+        self.fix_queue.clear()
+        self.fix_waiting = False
+        self.pass_state = False
+        self.pass_number = None
+        self.last_pass = None
+        self.capture = [None] * BANKS
+        dut.leg_rsp_valid.value = 0
+        dut.fix_done_valid.value = 0
+        dut.leg_req_ready.value = 0
+        dut.fix_req_ready.value = 0
+        self.step_epochs()
+
+    # What the scrubber should have sent
+    def check_values(self, fix, basket, weight_set):
+        views = {key: view for _, key, view in self.reads}
+        missing = [entry.key for entry in basket.entries if entry.key not in views]
+        if missing:
+            self.fail(f"pass {fix['pass_number']} checked basket {fix['basket']} without reading {missing}")
+            return
+        reads = [key for _, key, _ in self.reads]
+        if reads != [entry.key for entry in basket.entries]:
+            self.fail(f"pass {fix['pass_number']} read {reads}, not the list in order")
+        row, counts = recompute(basket, views)
+        for name in ROW_FIELDS:
+            if fix[name] != row[name]:
+                self.fail(f"basket {fix['basket']} set {weight_set} {name} sent {fix[name]:#x}, model {row[name]:#x}")
+        want = pack_counts(counts) if fix["swap"] else 0
+        if fix["slot_count"] != want:
+            self.fail(f"basket {fix['basket']} slot counts {unpack_counts(fix['slot_count'])}, model "
+                      f"{unpack_counts(want)}")

@@ -1,22 +1,24 @@
-"""Scrubber and weight swap tests against an exact Python recompute."""
+"""Scrubber tests against models of the slices' read ports and the banks' capture rows."""
 
 import copy
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Lock, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from bank_types import BG_INIT, BG_READ, BG_REQ, BG_RSP, UPD, UPD_STATUS, UPD_TICK
-from scrub_model import (BASKETS, EV_CORRECT, EV_PASS, EV_RETRY, EV_SWAP, HOST_REQ, HOST_RSP, SCRUB_BASKET,
-                         TBL_SCRUB_BASKET, TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, Basket, Entry, Leg, World, bank_row)
+from scrub_model import (BANKS, BASKETS, EPOCHS, EV_CORRECT, EV_ORDER, EV_PASS, EV_RETRY, EV_SWAP, FIX_ABORT,
+                         FIX_CHECK, FIX_OPEN, HOST_DELETE, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE,
+                         LIST_ROW, ROW_FIELDS, SCRUB_BASKET, SLOTS, STATUS, TBL_BASKET, TBL_BASKET_INIT, TBL_CHANNEL,
+                         TBL_INDIRECT, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_SCRUB_BASKET,
+                         TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SYMBOL, Basket, Entry, Environment, Leg, World,
+                         sorted_ok)
 
-HOST_READ, HOST_WRITE = 0, 1
 POPULATED = 8
 WATCHDOG = 5000
-SWAP_LIMIT = 400_000
+ROUND_LIMIT = 200_000
 MAX_PRICE = (1 << 31) - 1
-SUM_STEP = 6
+EVENTS = 5
 
 
 def log(dut, text):
@@ -37,6 +39,10 @@ def random_price(rng):
     return bid, bid + rng.randint(0, 9)
 
 
+def in_list_order(entries):
+    return sorted(entries, key=lambda entry: entry.key)
+
+
 def make_world(rng):
     """Eight baskets on weight set 0, each changed on set 1 in weights, members, critical flags, CU and cash."""
     world = World()
@@ -50,9 +56,8 @@ def make_world(rng):
         members = rng.sample(pool, rng.randint(2, 5)) + [own_keys[number]]
         entries = [Entry(key[0], key[1], random_weight(rng), critical=rng.random() < 0.3) for key in members]
         entries.append(Entry(etf_keys[number][0], etf_keys[number][1], rng.randint(1, 50_000), etf=True))
-        rng.shuffle(entries)
         cash = rng.randint(-(1 << 62), 1 << 62)
-        world.sets[0][number] = Basket(cash, entries)
+        world.sets[0][number] = Basket(cash, in_list_order(entries))
 
         changed = [copy.copy(entry) for entry in entries]
         for entry in changed:
@@ -64,12 +69,13 @@ def make_world(rng):
         changed.remove(rng.choice(dropped))
         extra = rng.choice([key for key in pool if key not in members])
         changed.append(Entry(extra[0], extra[1], random_weight(rng), critical=True))
-        rng.shuffle(changed)
-        world.sets[1][number] = Basket(cash + rng.randint(-(1 << 40), 1 << 40), changed)
+        world.sets[1][number] = Basket(cash + rng.randint(-(1 << 40), 1 << 40), in_list_order(changed))
 
     # Put a short leg near the range of the accumulator in basket 4
     world.sets[0][4].cash = -(1 << 63)
-    world.sets[0][4].entries.append(Entry(pool[0][0], pool[0][1], -(1 << 31)))
+    if pool[0] not in [entry.key for entry in world.sets[0][4].entries]:
+        world.sets[0][4].entries = in_list_order(world.sets[0][4].entries + [Entry(pool[0][0], pool[0][1],
+                                                                                   -(1 << 31))])
 
     # Leg H of basket 1 is halted, plain on set 0 and critical on set 1
     halted = own_keys[1]
@@ -80,40 +86,40 @@ def make_world(rng):
         if entry.key == halted:
             entry.critical = True
 
-    targets = {}
     for key in keys:
         bid, ask = random_price(rng)
-        targets[key] = (bid, ask, rng.random() < 0.8)
-    targets[pool[0]] = (MAX_PRICE, MAX_PRICE, True)
-    targets[halted] = (targets[halted][0], targets[halted][1], False)
-    return world, targets, own_keys, etf_keys, pool
+        world.legs[key] = Leg(bid, ask, rng.random() < 0.8)
+    world.legs[pool[0]] = Leg(MAX_PRICE, MAX_PRICE, True)
+    world.legs[halted].fresh = False
+    return world, own_keys, pool
 
 
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.world, self.targets, self.own_keys, self.etf_keys, self.pool = make_world(self.rng)
+        self.world, self.own_keys, self.pool = make_world(self.rng)
         self.shadow = False
-        self.epoch_holds = [0, 0, 0, 0]
-        self.port = Lock()
         self.entry_words = {}
+        self.env = Environment(dut, self.world, self.rng, lambda text: log(dut, text))
+        self.env.on_check = self.check_sent_values
         self.traffic_on = False
         self.ticks = 0
+        self.checked = 0
 
     # Signals and reset
     def idle_inputs(self):
         dut = self.dut
-        for name in ("scrub_enable", "scrub_interval", "swap_start", "ext_busy", "upd_valid", "upd_data",
-                     "bg_req_valid", "bg_req_data", "bg_bank", "host_req_valid", "host_req_data", "leg_wr_valid",
-                     "leg_wr_slice", "leg_wr_leg", "leg_wr_data", "leg_stall", "fix_hold", "fix_hold_basket"):
+        for name in ("scrub_enable", "scrub_interval", "swap_start", "host_req_valid", "host_req_data",
+                     "note_cmd_valid", "note_cmd_data", "note_busy", "fix_req_ready", "fix_done_valid",
+                     "fix_done_data", "leg_req_ready", "leg_rsp_valid", "leg_rsp_data", "epoch", "drained"):
             getattr(dut, name).value = 0
-        self.epoch_holds = [0, 0, 0, 0]
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         self.idle_inputs()
         await self.reset()
+        cocotb.start_soon(self.env.run(lambda: FallingEdge(self.dut.clk)))
         self.shadow = bool(int(self.dut.shadow_built.value))
         log(self.dut, f"weight set 1 built: {self.shadow}")
 
@@ -135,15 +141,26 @@ class Bench:
 
     def counts(self):
         word = int(self.dut.event_count.value)
-        return [(word >> (32 * index)) & 0xFFFFFFFF for index in range(4)]
+        return [(word >> (32 * index)) & 0xFFFFFFFF for index in range(EVENTS)]
 
     def outcomes(self):
         counts = self.counts()
-        return counts[EV_PASS] + counts[EV_CORRECT] + counts[EV_RETRY]
+        return counts[EV_PASS] + counts[EV_CORRECT] + counts[EV_RETRY] + counts[EV_ORDER]
+
+    def status(self):
+        return STATUS.unpack(int(self.dut.status.value))
 
     def read_set_sel(self):
         word = int(self.dut.set_sel.value)
         return [(word >> number) & 1 for number in range(BASKETS)]
+
+    # What a check should carry, computed from the reads the slices answered
+    def check_sent_values(self, fix):
+        number = fix["basket"]
+        weight_set = int(self.dut.set_sel.value) >> number & 1 if self.shadow else 0
+        basket = self.world.basket(number, weight_set)
+        self.env.check_values(fix, basket, weight_set)
+        self.checked += 1
 
     # Host table port
     async def host(self, op, table, addr, wdata=0):
@@ -155,133 +172,79 @@ class Bench:
         await self.wait_for(lambda: int(dut.host_rsp_valid.value), 8, "host response")
         return HOST_RSP.unpack(int(dut.host_rsp_data.value))
 
-    async def load_lists(self):
-        sets = 2 if self.shadow else 1
-        for weight_set in range(sets):
+    async def load_list(self, weight_set, number, basket, place):
+        table = TBL_SCRUB_LIST1 if weight_set else TBL_SCRUB_LIST0
+        for offset, entry in enumerate(basket.entries):
+            rsp = await self.host(HOST_WRITE, table, place + offset, entry.word())
+            assert rsp["error"] == 0, "list write refused"
+            self.entry_words[(weight_set, place + offset)] = entry.word()
+        basket.first = place
+        word = SCRUB_BASKET.pack(cash=basket.cash, first=basket.first, count=len(basket.entries))
+        rsp = await self.host(HOST_WRITE, TBL_SCRUB_BASKET, (weight_set << 10) | number, word)
+        assert rsp["error"] == 0, "basket write refused"
+
+    async def load_tables(self):
+        for weight_set in range(2 if self.shadow else 1):
             place = 1000 * weight_set + 37
             for number, basket in sorted(self.world.sets[weight_set].items()):
-                table = TBL_SCRUB_LIST1 if weight_set else TBL_SCRUB_LIST0
-                for offset, entry in enumerate(basket.entries):
-                    rsp = await self.host(HOST_WRITE, table, place + offset, entry.word())
-                    assert rsp["error"] == 0, "list write refused"
-                    self.entry_words[(weight_set, place + offset)] = entry.word()
-                basket.first = place
+                await self.load_list(weight_set, number, basket, place)
                 place += len(basket.entries)
-        log(self.dut, f"lists written ({len(self.entry_words)} entries)")
+        log(self.dut, f"tables written ({len(self.entry_words)} entries)")
 
-    async def load_baskets(self):
-        sets = 2 if self.shadow else 1
-        for weight_set in range(sets):
-            for number, basket in sorted(self.world.sets[weight_set].items()):
-                word = SCRUB_BASKET.pack(cash=basket.cash, first=basket.first, count=len(basket.entries))
-                rsp = await self.host(HOST_WRITE, TBL_SCRUB_BASKET, (weight_set << 10) | number, word)
-                assert rsp["error"] == 0, "basket write refused"
-        log(self.dut, "basket tables written")
-
-    # Background port
-    async def background(self, number, op, cash=0, bad_critical=0, rebuilding=0):
-        dut = self.dut
-        dut.bg_bank.value = number % 8
-        dut.bg_req_data.value = BG_REQ.pack(op=op, row=number // 8, cash=cash, bad_critical=bad_critical,
-                                            rebuilding=rebuilding)
-        dut.bg_req_valid.value = 1
-        await self.wait_for(lambda: int(dut.bg_req_ready.value), WATCHDOG, "background request")
-        dut.bg_req_valid.value = 0
-        await self.wait_for(lambda: int(dut.bg_rsp_valid.value), WATCHDOG, "background answer")
-        return BG_RSP.unpack(int(dut.bg_rsp_data.value))
-
-    # Legs and walks
-    def hold_epoch(self, epoch, delta):
-        self.epoch_holds[epoch] += delta
-        self.dut.ext_busy.value = sum(1 << index for index in range(4) if self.epoch_holds[index])
-
-    async def write_leg(self, key, leg):
-        dut = self.dut
-        dut.leg_wr_slice.value = key[0]
-        dut.leg_wr_leg.value = key[1]
-        dut.leg_wr_data.value = leg.word()
-        dut.leg_wr_valid.value = 1
-        await RisingEdge(dut.clk)
-        dut.leg_wr_valid.value = 0
-
-    async def send(self, update, epoch):
-        dut = self.dut
-        update = dict(update, order={"spec": 0, "slot": 0, "epoch": epoch, "tag": 0})
-        dut.upd_data.value = UPD.pack(update)
-        dut.upd_valid.value = 1
-        await self.wait_for(lambda: int(dut.upd_ready.value), WATCHDOG, "update")
-        dut.upd_valid.value = 0
-
-    async def tick(self, key, bid, ask, fresh, lag=0):
-        """Commit a leg change and walk it, counted in its epoch from the leg write to the last update.
-
-        A lag holds the walk back after the leg write, as a walk queued behind others would be.
-        """
-        async with self.port:
-            epoch = int(self.dut.epoch.value)
-            self.hold_epoch(epoch, 1)
-            self.world.set_sel = self.read_set_sel() if self.shadow else [0] * BASKETS
-            updates = self.world.tick(key, bid, ask, fresh)
-            await self.write_leg(key, self.world.legs[key])
-            if lag:
-                await ClockCycles(self.dut.clk, lag)
-            for update in updates:
-                await self.send(update, epoch)
-            self.hold_epoch(epoch, -1)
-            self.ticks += 1
-
-    async def corrupt(self, update):
-        async with self.port:
-            epoch = int(self.dut.epoch.value)
-            self.hold_epoch(epoch, 1)
-            await self.send(update, epoch)
-            self.hold_epoch(epoch, -1)
-
-    async def settle(self):
-        await ClockCycles(self.dut.clk, 60)
+    def init_rows(self):
+        """Bring every row to the invariant of the current legs, as the walks of a bring-up would."""
+        for number in range(BASKETS):
+            row = self.env.rows[number]
+            row.fields = self.world.expected(number)
 
     async def bring_up(self, lists=True):
         if lists:
-            await self.load_lists()
-        await self.load_baskets()
-        for key in self.targets:
-            self.world.legs[key] = Leg()
-            await self.write_leg(key, Leg())
-        for number, basket in sorted(self.world.sets[0].items()):
-            await self.background(number, BG_INIT, cash=basket.cash, bad_critical=basket.critical_count())
-        for key, (bid, ask, fresh) in self.targets.items():
-            await self.tick(key, bid, ask, fresh)
-        await self.settle()
-        await self.check_rows(range(POPULATED), "after bring-up")
+            await self.load_tables()
+        self.world.set_sel = [0] * BASKETS
+        self.init_rows()
 
-    async def check_rows(self, baskets, what):
+    def check_rows(self, baskets, what):
+        self.env.check_clean()
         self.world.set_sel = self.read_set_sel() if self.shadow else [0] * BASKETS
         for number in baskets:
-            rsp = await self.background(number, BG_READ)
-            got = bank_row(rsp)
+            row = self.env.rows[number]
             want = self.world.expected(number)
-            for name, value in want.items():
-                assert got[name] == value, f"{what}: basket {number} {name} is {got[name]:#x}, model {value:#x}"
-            assert rsp["rebuilding"] == 0, f"{what}: basket {number} still rebuilding"
-        log(self.dut, f"{what}: {len(baskets)} rows exact")
+            for name in ROW_FIELDS:
+                assert row.fields[name] == want[name], \
+                    f"{what}: basket {number} {name} is {row.fields[name]:#x}, model {want[name]:#x}"
+            assert row.rebuilding == 0, f"{what}: basket {number} still rebuilding"
+        log(self.dut, f"{what}: {len(baskets)} rows exact, {self.checked} checks compared")
 
     # Scrubbing
     async def scrub_until(self, outcomes, interval=0):
         dut = self.dut
         dut.scrub_interval.value = interval
         dut.scrub_enable.value = 1
-        await self.wait_for(lambda: self.outcomes() >= outcomes, 200 * outcomes + WATCHDOG, "scrub outcomes")
+        await self.wait_for(lambda: self.outcomes() >= outcomes, 400 * outcomes + WATCHDOG, "scrub outcomes")
         dut.scrub_enable.value = 0
         await self.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
         await ClockCycles(dut.clk, 2)
-        log(dut, f"scrubbed, pass/correct/retry/swap {self.counts()}")
+        self.env.check_clean()
+        log(dut, f"scrubbed, pass/correct/retry/swap/order {self.counts()}")
+
+    async def settle(self):
+        await self.wait_for(lambda: not self.env.walks, WATCHDOG, "walks to land")
+        await ClockCycles(self.dut.clk, 4)
+
+    async def tick(self, key, bid, ask, fresh, lag=0, slot=None):
+        """Change a leg in its slice and walk the change to its baskets after the lag."""
+        leg = Leg(bid, ask, fresh, slot is not None, slot or 0)
+        self.env.changes.append((key, leg, lag))
+        await FallingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        self.ticks += 1
 
     async def traffic(self, keys, gap_low, gap_high, lag=0):
         """Tick random legs until told to stop, sometimes halting or resuming them."""
         while self.traffic_on:
             key = self.rng.choice(keys)
             bid, ask = random_price(self.rng)
-            fresh = self.world.legs[key].fresh
+            fresh = self.world.leg(key).fresh
             if self.rng.random() < 0.2:
                 fresh = not fresh
             await self.tick(key, bid, ask, fresh, self.rng.randint(0, lag))
@@ -291,6 +254,35 @@ class Bench:
         self.dut.swap_start.value = 1
         await RisingEdge(self.dut.clk)
         self.dut.swap_start.value = 0
+
+    def hold_barrier(self, held):
+        self.env.epoch_hold = [1 if held else 0] * EPOCHS
+
+    async def hold_pass(self, number):
+        """Slow the reads until the basket's pass opens, then keep it at its drain barrier."""
+        await self.wait_for(lambda: self.status()["basket"] == number - 1, ROUND_LIMIT, f"pass before {number}")
+        chance = self.env.read_ready_chance
+        self.env.read_ready_chance = 0.05
+        await self.wait_for(lambda: self.status()["basket"] == number and int(self.dut.pass_open.value),
+                            WATCHDOG, f"pass of basket {number}")
+        self.hold_barrier(True)
+        self.env.read_ready_chance = chance
+        log(self.dut, f"pass of basket {number} held at its drain barrier")
+
+    async def note(self, op, table, addr, wdata=0, busy_cycles=3):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.note_cmd_data.value = HOST_REQ.pack(op=op, table_sel=table, addr=addr, wdata=wdata)
+        dut.note_cmd_valid.value = 1
+        dut.note_busy.value = 1
+        await FallingEdge(dut.clk)
+        dut.note_cmd_valid.value = 0
+        await ClockCycles(dut.clk, busy_cycles)
+        await FallingEdge(dut.clk)
+        dut.note_busy.value = 0
+
+    def opens_of(self, number):
+        return [fix for fix in self.env.fix_log if fix["op"] == FIX_OPEN and fix["basket"] == number]
 
 
 async def setup(dut, seed):
@@ -302,15 +294,18 @@ async def setup(dut, seed):
 
 @cocotb.test()
 async def test_clean_pass(dut):
-    """Clean baskets pass with slow leg reads, and nothing is corrected."""
+    """Clean baskets pass with slow leg reads, every check carries the recomputed row, and nothing is corrected."""
     bench = await setup(dut, 11)
     await bench.bring_up()
-    dut.leg_stall.value = 1
+    bench.env.read_latency = (3, 9)
+    bench.env.read_ready_chance = 0.4
+    bench.env.fix_ready_chance = 0.5
     await bench.scrub_until(12, interval=5)
     counts = bench.counts()
-    assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"clean baskets counted {counts}"
+    assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0 and counts[EV_ORDER] == 0, f"clean baskets {counts}"
     assert counts[EV_PASS] >= 12
-    await bench.check_rows(range(POPULATED), "after the scrub")
+    assert bench.checked >= 12, "checks were not compared with the model"
+    bench.check_rows(range(POPULATED), "after the scrub")
 
 
 @cocotb.test()
@@ -318,146 +313,259 @@ async def test_corrupt_corrected(dut):
     """Rows corrupted in NAV, coverage, bad-critical and ETF fields are corrected exactly."""
     bench = await setup(dut, 12)
     await bench.bring_up()
-    world = bench.world
-    basket0 = world.sets[0][0]
-    await bench.background(0, BG_INIT, cash=basket0.cash + 12345, bad_critical=basket0.critical_count())
-    await bench.corrupt({"kind": UPD_STATUS, "basket": 1, "cov": 7, "crit": 1})
-    await bench.corrupt({"kind": UPD_TICK, "basket": 2, "prod_bid": 1, "prod_ask": -1})
-    await bench.corrupt({"kind": UPD_TICK, "basket": 3, "etf": 1, "prod_bid": 5, "prod_ask": 6, "raw_bid": 7,
-                         "raw_ask": 8})
-    await bench.corrupt({"kind": UPD_TICK, "basket": 4, "prod_bid": (1 << 64) - 1, "prod_ask": -(1 << 64)})
+    rows = bench.env.rows
+    rows[0].fields["nav_bid"] += 12345
+    rows[1].fields["coverage"] += 7
+    rows[1].fields["bad_critical"] += 1
+    rows[2].fields["nav_ask"] ^= 1 << 79
+    rows[3].fields["etf_raw_ask"] ^= 8
+    rows[4].fields["nav_bid"] = (rows[4].fields["nav_bid"] + (1 << 64)) % (1 << 80)
     log(dut, "baskets 0 to 4 corrupted")
-    await bench.settle()
     await bench.scrub_until(POPULATED + 2)
     counts = bench.counts()
     assert counts[EV_CORRECT] == 5, f"expected five corrections, counted {counts}"
     assert counts[EV_RETRY] == 0, f"unexpected retries {counts}"
-    await bench.check_rows(range(POPULATED), "after the corrections")
+    assert bench.env.mismatches == 5
+    bench.check_rows(range(POPULATED), "after the corrections")
 
 
 @cocotb.test()
-async def test_touched_retry(dut):
-    """A touched basket and one with a speculative leg retry, and a slow walk is waited for."""
+async def test_ticks_during_pass(dut):
+    """Legs that tick during their basket's pass, with late walks, are captured: no retry, no false correction."""
     bench = await setup(dut, 13)
     await bench.bring_up()
-    busy_key = bench.own_keys[2]
-    spec_key = bench.own_keys[5]
-    leg = copy.copy(bench.world.legs[spec_key])
-    leg.speculative = True
-    await bench.write_leg(spec_key, leg)
-
+    bench.env.read_latency = (2, 6)
+    bench.env.read_ready_chance = 0.5
+    keys = [entry.key for number in range(POPULATED) for entry in bench.world.sets[0][number].entries]
     bench.traffic_on = True
-    traffic = cocotb.start_soon(bench.traffic([busy_key], 2, 6))
-    dut.scrub_enable.value = 1
-    await bench.wait_for(lambda: bench.outcomes() >= 3, 40 * WATCHDOG, "baskets 0 to 2")
+    traffic = cocotb.start_soon(bench.traffic(keys, 1, 4, lag=40))
+    await bench.scrub_until(POPULATED + 2)
+    await bench.scrub_until(BASKETS + POPULATED + 2)
     bench.traffic_on = False
     await traffic
-    log(dut, f"traffic on basket 2 stopped after {bench.ticks} ticks")
-    await bench.wait_for(lambda: bench.outcomes() >= 6, 40 * WATCHDOG, "baskets 3 to 5")
-    leg.speculative = False
-    await bench.write_leg(spec_key, leg)
-
-    # A walk of basket 6 lags its leg write by 150 cycles, so the check must wait for it to drain
-    slow_key = bench.own_keys[6]
-    bid, ask = random_price(bench.rng)
-    slow = cocotb.start_soon(bench.tick(slow_key, bid, ask, bench.world.legs[slow_key].fresh, lag=150))
-    await bench.scrub_until(POPULATED + 2)
-    await slow
     counts = bench.counts()
-    assert counts[EV_RETRY] == 2, f"expected baskets 2 and 5 to retry, counted {counts}"
+    log(dut, f"{bench.ticks} ticks during the scrub")
+    assert counts[EV_RETRY] == 0, f"a touched basket retried {counts}"
     assert counts[EV_CORRECT] == 0, f"a consistent basket was corrected {counts}"
     await bench.settle()
-    await bench.check_rows(range(POPULATED), "after the retries")
+    bench.check_rows(range(POPULATED), "after the ticks")
 
 
 @cocotb.test()
 async def test_walk_during_recompute(dut):
-    """A leg written while its basket is being summed, with its walk landing late, retries and is not corrected."""
+    """A leg written while its basket is being read, with its walk landing late, is waited for and not corrected."""
     bench = await setup(dut, 17)
     await bench.bring_up()
-    dut.leg_stall.value = 1
+    bench.env.read_latency = (6, 12)
+    bench.env.read_ready_chance = 0.3
     dut.scrub_enable.value = 1
-    scrub = dut.u_scrub
-    await bench.wait_for(lambda: int(scrub.state_q.value) == SUM_STEP and int(scrub.basket_q.value) == 3,
-                         40 * WATCHDOG, "recompute of basket 3")
-    key = bench.own_keys[3]
-    bid, ask = random_price(bench.rng)
-    slow = cocotb.start_soon(bench.tick(key, bid, ask, bench.world.legs[key].fresh, lag=150))
-    log(dut, "leg of basket 3 written during its recompute")
+    await bench.wait_for(lambda: int(dut.pass_open.value) and bench.status()["basket"] == 3, 40 * WATCHDOG,
+                         "pass of basket 3")
+    entries = bench.world.sets[0][3].entries
+    for key in (entries[-1].key, entries[0].key):
+        bid, ask = random_price(bench.rng)
+        await bench.tick(key, bid, ask, bench.world.leg(key).fresh, lag=150)
+    log(dut, "two legs of basket 3 written during its pass, walks 150 cycles late")
     await bench.scrub_until(POPULATED + 2)
-    await slow
+    checks = [fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK and fix["basket"] == 3]
+    assert checks and checks[0]["cycle"] > 150, "basket 3 was checked before its late walks could land"
     counts = bench.counts()
     assert counts[EV_CORRECT] == 0, f"a consistent basket was corrected {counts}"
-    assert counts[EV_RETRY] == 1, f"expected basket 3 to retry, counted {counts}"
+    assert counts[EV_RETRY] == 0, f"basket 3 retried {counts}"
     await bench.settle()
-    await bench.check_rows(range(POPULATED), "after the late walk")
+    bench.check_rows(range(POPULATED), "after the late walks")
+
+
+@cocotb.test()
+async def test_table_note_abort(dut):
+    """Table commands that can move the basket abort its pass and retry it at once; others do not."""
+    bench = await setup(dut, 18)
+    await bench.bring_up()
+    target = 3
+    basket = bench.world.sets[0][target]
+    first, count = basket.first, len(basket.entries)
+    other = 0 if target != 0 else 1
+    row_with = LIST_ROW.pack(entry0={"basket": other}, entry1={"basket": target, "weight": 5})
+    row_without = LIST_ROW.pack(entry0={"basket": other}, entry1={"basket": target + 1})
+    spoiling = [
+        ("scrub list entry", HOST_WRITE, TBL_SCRUB_LIST0, first + count - 1, 0),
+        ("scrub basket word", HOST_WRITE, TBL_SCRUB_BASKET, target, 0),
+        ("membership row", HOST_WRITE, TBL_LIST1, 77, row_with),
+        ("row initialization", HOST_WRITE, TBL_BASKET_INIT, target, 0),
+        ("leg configuration", HOST_WRITE, TBL_LEG_CONFIG, 5, 0),
+        ("symbol insert", HOST_INSERT, TBL_SYMBOL, 0, 0),
+        ("symbol delete", HOST_DELETE, TBL_SYMBOL, 0, 0),
+        ("indirection", HOST_WRITE, TBL_INDIRECT, 9, 0),
+    ]
+    harmless = [
+        ("scrub list past the end", HOST_WRITE, TBL_SCRUB_LIST0, first + count, 0),
+        ("scrub list before the start", HOST_WRITE, TBL_SCRUB_LIST0, first - 1, 0),
+        ("scrub list of the other set", HOST_WRITE, TBL_SCRUB_LIST1, first, 0),
+        ("other set's basket word", HOST_WRITE, TBL_SCRUB_BASKET, (1 << 10) | target, 0),
+        ("next basket word", HOST_WRITE, TBL_SCRUB_BASKET, target + 1, 0),
+        ("membership row without it", HOST_WRITE, TBL_LIST0, 78, row_without),
+        ("membership row read", HOST_READ, TBL_LIST0, 77, row_with),
+        ("row read", HOST_READ, TBL_BASKET_INIT, target, 0),
+        ("other row initialization", HOST_WRITE, TBL_BASKET_INIT, target + 8, 0),
+        ("leg configuration read", HOST_READ, TBL_LEG_CONFIG, 5, 0),
+        ("leg state write", HOST_WRITE, TBL_LEG_STATE, 5, 0),
+        ("symbol read", HOST_READ, TBL_SYMBOL, 0, 0),
+        ("channel write", HOST_WRITE, TBL_CHANNEL, 3, 0),
+        ("basket configuration", HOST_WRITE, TBL_BASKET, target, 0),
+    ]
+
+    # Keep the pass of the target open at its drain barrier
+    dut.scrub_enable.value = 1
+    await bench.hold_pass(target)
+    dut.scrub_enable.value = 0
+    for name, op, table, addr, wdata in harmless + spoiling:
+        retries = bench.counts()[EV_RETRY]
+        opens = len(bench.opens_of(target))
+        await bench.wait_for(lambda: int(dut.pass_open.value) and not bench.env.fix_waiting, WATCHDOG,
+                             "open pass")
+        await ClockCycles(dut.clk, 10)
+        await bench.note(op, table, addr, wdata)
+        await ClockCycles(dut.clk, 40)
+        spoils = (name, op, table, addr, wdata) in spoiling
+        got = bench.counts()[EV_RETRY] - retries
+        assert got == int(spoils), f"{name}: {got} retries"
+        if spoils:
+            again = bench.opens_of(target)
+            assert len(again) == opens + 1, f"{name}: the basket was not opened again at once"
+            assert again[-1]["pass_number"] == (again[-2]["pass_number"] + 1) % 16
+        log(dut, f"{name}: {'aborted and reopened' if spoils else 'left the pass open'}")
+        assert bench.status()["basket"] == target and int(dut.pass_open.value), f"{name}: pass not open"
+
+    # A spoiling command still in progress when the next pass opens aborts it too
+    bench.hold_barrier(False)
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
+    following = (bench.status()["basket"] + 1) % BASKETS
+    await FallingEdge(dut.clk)
+    dut.note_cmd_data.value = HOST_REQ.pack(op=HOST_WRITE, table_sel=TBL_BASKET_INIT, addr=following)
+    dut.note_cmd_valid.value = 1
+    dut.note_busy.value = 1
+    await FallingEdge(dut.clk)
+    dut.note_cmd_valid.value = 0
+    retries = bench.counts()[EV_RETRY]
+    logged = len(bench.env.fix_log)
+    dut.scrub_enable.value = 1
+    await bench.wait_for(lambda: bench.counts()[EV_RETRY] > retries, WATCHDOG, "abort at the open")
+    await FallingEdge(dut.clk)
+    dut.note_busy.value = 0
+    passes = bench.counts()[EV_PASS]
+    await bench.wait_for(lambda: bench.counts()[EV_PASS] > passes, WATCHDOG, "pass after the command")
+    dut.scrub_enable.value = 0
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
+    checks = [fix for fix in bench.env.fix_log[logged:] if fix["op"] == FIX_CHECK]
+    assert checks[0]["basket"] == following, "the aborted basket was not the one checked next"
+    counts = bench.counts()
+    assert counts[EV_CORRECT] == 0 and counts[EV_ORDER] == 0, f"after the aborts {counts}"
+    bench.check_rows(range(POPULATED), "after the aborts")
+
+
+@cocotb.test()
+async def test_order(dut):
+    """Lists out of order, with a duplicate or with a leg past the slice end, count ORDER and are never checked."""
+    bench = await setup(dut, 19)
+    world = bench.world
+    broken = {5: "swapped", 6: "leg past the end", 7: "duplicate"}
+    entries5 = world.sets[0][5].entries
+    entries5[0], entries5[1] = entries5[1], entries5[0]
+    world.sets[0][6].entries[-1] = Entry(world.sets[0][6].entries[-1].slice, 2600, 3)
+    world.sets[0][7].entries.insert(1, copy.copy(world.sets[0][7].entries[1]))
+    for number in broken:
+        assert not sorted_ok(world.sets[0][number].entries)
+    await bench.bring_up()
+    before = {number: dict(bench.env.rows[number].fields) for number in broken}
+    bench.env.on_check = None
+    await bench.scrub_until(POPULATED + 2)
+    counts = bench.counts()
+    assert counts[EV_ORDER] == 3, f"expected three lists out of order, counted {counts}"
+    assert counts[EV_RETRY] == 0 and counts[EV_CORRECT] == 0, f"{counts}"
+    for number, what in broken.items():
+        ops = [fix["op"] for fix in bench.env.fix_log if fix["basket"] == number]
+        assert ops[:2] == [FIX_OPEN, FIX_ABORT], f"basket {number} ({what}) saw {ops}"
+        assert bench.env.rows[number].fields == before[number], f"basket {number} row changed"
+    log(dut, "baskets 5 to 7 aborted for order, the scrubber moved on")
 
 
 @cocotb.test()
 async def test_swap_halted_critical(dut):
-    """Swap onto set 1: a halted leg becomes critical, the CU changes, and a walk delays one ETF write."""
+    """Swap onto set 1: a halted leg becomes critical, the CU changes, speculative reads set the slot counts."""
     bench = await setup(dut, 14)
     await bench.bring_up()
     if not bench.shadow:
         await bench.pulse_swap()
         await ClockCycles(dut.clk, 300)
         assert int(dut.swap_active.value) == 0 and int(dut.set_sel.value) == 0, "swap started without set 1"
-        assert bench.counts()[EV_SWAP] == 0
+        assert bench.counts()[EV_SWAP] == 0 and not bench.env.fix_log, "swap ran without set 1"
         rsp = await bench.host(HOST_WRITE, TBL_SCRUB_LIST1, 5, 1)
         assert rsp["error"] == 1, "list 1 write accepted without set 1"
         rsp = await bench.host(HOST_READ, TBL_SCRUB_BASKET, (1 << 10) | 5)
         assert rsp["error"] == 1, "set 1 basket read accepted without set 1"
-        await bench.check_rows(range(POPULATED), "after an ignored swap")
+        bench.check_rows(range(POPULATED), "after an ignored swap")
         return
 
-    # Hold the first rebuild of basket 1 until a walk of one of its legs has reached it
-    dut.fix_hold_basket.value = 1
-    dut.fix_hold.value = 1
+    # Buffer some legs of the new lists at speculative prices in two slots
+    speculative = {}
+    for number, slot in ((1, 2), (2, 5), (6, 5)):
+        entry = bench.world.sets[1][number].entries[0]
+        leg = bench.world.leg(entry.key)
+        leg.speculative, leg.slot = True, slot
+        speculative[number] = slot
+    bench.env.read_ready_chance = 0.6
     await bench.pulse_swap()
     await RisingEdge(dut.clk)
-    assert int(dut.swap_active.value) == 1, "swap did not start"
-    await bench.wait_for(lambda: int(dut.fix_valid.value) and int(dut.fix_basket.value) == 1, 40 * WATCHDOG,
-                         "rebuild of basket 1")
+    assert int(dut.swap_active.value) == 1 and bench.status()["swapping"] == 1, "swap did not start"
+    await ClockCycles(dut.clk, 40)
     await bench.pulse_swap()
-    key = next(entry.key for entry in bench.world.sets[1][1].entries if not entry.etf)
-    bid, ask = random_price(bench.rng)
-    await bench.tick(key, bid, ask, bench.world.legs[key].fresh)
-    await ClockCycles(dut.clk, 8)
-    dut.fix_hold.value = 0
-    log(dut, "walk reached basket 1 ahead of its rebuild")
-    await bench.wait_for(lambda: not int(dut.fix_valid.value), WATCHDOG, "held rebuild taken")
-    rsp = await bench.background(1, BG_READ)
-    assert rsp["rebuilding"] == 1, "basket 1 left rebuilding with its ETF fields unwritten"
-
-    # The bank refused the held ETF write, so basket 1 is checked again, has its ETF fields written, and is
-    # checked once more before rebuilding clears
-    offers = 0
-    previous = None
-    for _ in range(40 * WATCHDOG):
-        await RisingEdge(dut.clk)
-        current = int(dut.fix_basket.value) if int(dut.fix_valid.value) else None
-        if current == 1 and previous != 1:
-            offers += 1
-        if current is not None and current > 1:
-            break
-        previous = current
-    assert offers == 2, f"basket 1 was offered {offers} more rebuilds, expected two"
-
-    await bench.wait_for(lambda: int(dut.swap_active.value) == 0, SWAP_LIMIT, "end of the swap")
+    await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
     await ClockCycles(dut.clk, 2)
     counts = bench.counts()
-    log(dut, f"swap done, pass/correct/retry/swap {counts}")
+    log(dut, f"swap done, pass/correct/retry/swap/order {counts}")
     assert counts[EV_SWAP] == 1
-    assert counts[EV_CORRECT] == 0 and counts[EV_PASS] == 0
+    assert counts[EV_CORRECT] == 0 and counts[EV_PASS] == 0 and counts[EV_RETRY] == 0
     assert all(bench.read_set_sel()), "a basket stayed on set 0"
+    swaps = [fix for fix in bench.env.fix_log if fix["op"] != FIX_ABORT]
+    assert all(fix["swap"] for fix in swaps), "a command of the swap was not marked as one"
+    assert len([fix for fix in swaps if fix["op"] == FIX_CHECK]) == BASKETS, "not every basket was rebuilt once"
+    for number, slot in speculative.items():
+        row = bench.env.rows[number]
+        assert row.slot_mask >> slot & 1 and row.slot_counts[slot] >= 1, f"basket {number} slot {slot} not set"
+    assert bench.env.rows[0].slot_mask == 0
     await ClockCycles(dut.clk, 50)
     assert int(dut.swap_active.value) == 0, "a swap start during the swap was not ignored"
-    await bench.settle()
-    await bench.check_rows(list(range(POPULATED)) + [100, 517, BASKETS - 1], "after the swap")
+    bench.check_rows(list(range(POPULATED)) + [100, 517, BASKETS - 1], "after the swap")
     halted = bench.own_keys[1]
-    expected = bench.world.expected(1)
-    assert expected["bad_critical"] >= 1, "the halted critical leg is not counted by the model"
-    assert not bench.world.legs[halted].fresh
+    assert bench.world.expected(1)["bad_critical"] >= 1, "the halted critical leg is not counted by the model"
+    assert not bench.world.leg(halted).fresh
+
+
+@cocotb.test()
+async def test_swap_order_and_retry(dut):
+    """A new list out of order leaves its basket rebuilding on the new set; an aborted rebuild runs again."""
+    bench = await setup(dut, 20)
+    if not bench.shadow:
+        return
+    entries = bench.world.sets[1][2].entries
+    entries[0], entries[1] = entries[1], entries[0]
+    await bench.bring_up()
+    await bench.pulse_swap()
+    await bench.hold_pass(4)
+    await bench.wait_for(lambda: not bench.env.fix_waiting, WATCHDOG, "open answered")
+    await ClockCycles(dut.clk, 10)
+    await bench.note(HOST_WRITE, TBL_LEG_CONFIG, 1)
+    bench.hold_barrier(False)
+    await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
+    await ClockCycles(dut.clk, 2)
+    counts = bench.counts()
+    log(dut, f"swap done, pass/correct/retry/swap/order {counts}")
+    assert counts[EV_ORDER] == 1 and counts[EV_RETRY] == 1 and counts[EV_SWAP] == 1, f"{counts}"
+    assert all(bench.read_set_sel()), "a basket stayed on set 0"
+    assert bench.env.rows[2].rebuilding == 1, "the basket with a list out of order left rebuilding"
+    opens = bench.opens_of(4)
+    assert len(opens) == 2 and all(fix["swap"] for fix in opens), "basket 4 was not rebuilt again"
+    bench.check_rows([number for number in range(POPULATED) if number != 2], "after the swap")
 
 
 @cocotb.test()
@@ -465,7 +573,7 @@ async def test_traffic_and_swap(dut):
     """Scrub and swap while legs tick: no false correction, no lost update."""
     bench = await setup(dut, 15)
     await bench.bring_up()
-    keys = list(bench.targets)
+    keys = sorted(bench.world.legs)
     bench.traffic_on = True
     traffic = cocotb.start_soon(bench.traffic(keys, 4, 20, lag=40))
     await bench.scrub_until(POPULATED + 4)
@@ -475,7 +583,7 @@ async def test_traffic_and_swap(dut):
 
     if bench.shadow:
         await bench.pulse_swap()
-        await bench.wait_for(lambda: int(dut.swap_active.value) == 0, SWAP_LIMIT, "end of the swap")
+        await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
         await ClockCycles(dut.clk, 2)
         log(dut, f"swap under traffic done after {bench.ticks} ticks, counts {bench.counts()}")
         assert bench.counts()[EV_SWAP] == 1
@@ -486,34 +594,31 @@ async def test_traffic_and_swap(dut):
     bench.traffic_on = False
     await traffic
     await bench.settle()
-    await bench.check_rows(range(POPULATED), "after traffic")
+    bench.check_rows(range(POPULATED), "after traffic")
 
 
 @cocotb.test()
 async def test_reset_mid_scrub(dut):
-    """Reset in the middle of a check (and of a swap), then table accesses from the first cycle after it."""
+    """Reset in the middle of a pass (and of a swap), then table accesses from the first cycle after it."""
     bench = await setup(dut, 16)
     await bench.bring_up()
-    bench.traffic_on = True
-    traffic = cocotb.start_soon(bench.traffic(list(bench.targets), 4, 12))
+    bench.env.read_latency = (4, 8)
     dut.scrub_enable.value = 1
     await bench.wait_for(lambda: bench.outcomes() >= 2, 40 * WATCHDOG, "two checks")
     if bench.shadow:
         await bench.pulse_swap()
-    await ClockCycles(dut.clk, bench.rng.randint(5, 40))
-    assert int(dut.scrub_idle.value) == 0, "reset did not land inside a check"
-    traffic.cancel()
-    bench.traffic_on = False
-    bench.port = Lock()
+    await bench.wait_for(lambda: int(dut.pass_open.value), WATCHDOG, "an open pass")
+    assert int(dut.scrub_idle.value) == 0, "reset did not land inside a pass"
     bench.idle_inputs()
     dut.rst_n.value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
         assert int(dut.host_req_ready.value) == 0, "table port ready in reset"
-        assert int(dut.fix_valid.value) == 0, "correction offered in reset"
-    log(dut, "reset asserted in mid-check")
+        assert int(dut.fix_req_valid.value) == 0, "pass command offered in reset"
+        assert int(dut.leg_req_valid.value) == 0, "leg read offered in reset"
+    log(dut, "reset asserted in mid-pass")
 
-    # Offer a table read and a row read in the first cycle after reset
+    # Offer a table read in the first cycle after reset
     dut.rst_n.value = 1
     dut.host_req_data.value = HOST_REQ.pack(op=HOST_READ, table_sel=TBL_SCRUB_BASKET, addr=3)
     dut.host_req_valid.value = 1
@@ -532,16 +637,21 @@ async def test_reset_mid_scrub(dut):
     assert waited > BASKETS, "table read taken before the init sweep ended"
     await bench.wait_init()
     assert int(dut.swap_active.value) == 0 and int(dut.set_sel.value) == 0, "swap state survived reset"
-    assert bench.counts() == [0, 0, 0, 0]
+    assert int(dut.pass_open.value) == 0 and bench.status()["swapping"] == 0, "pass state survived reset"
+    assert bench.counts() == [0] * EVENTS
 
     # Lists keep their contents, then the baskets come up again
     for (weight_set, address), word in sorted(bench.entry_words.items())[::7]:
         table = TBL_SCRUB_LIST1 if weight_set else TBL_SCRUB_LIST0
         rsp = await bench.host(HOST_READ, table, address)
         assert rsp["rdata"] == word, f"list {weight_set} entry {address} lost in reset"
-    bench.world.set_sel = [0] * BASKETS
+    for weight_set in range(2 if bench.shadow else 1):
+        for number, basket in sorted(bench.world.sets[weight_set].items()):
+            word = SCRUB_BASKET.pack(cash=basket.cash, first=basket.first, count=len(basket.entries))
+            rsp = await bench.host(HOST_WRITE, TBL_SCRUB_BASKET, (weight_set << 10) | number, word)
+            assert rsp["error"] == 0
     await bench.bring_up(lists=False)
     await bench.scrub_until(POPULATED + 2)
     counts = bench.counts()
     assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"after reset {counts}"
-    await bench.check_rows(range(POPULATED), "after reset")
+    bench.check_rows(range(POPULATED), "after reset")
