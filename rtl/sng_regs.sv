@@ -2,6 +2,7 @@
 
 module sng_regs
   import sng_pkg::*;
+  import sng_scrub_pkg::*;
   import sng_regs_pkg::*;
 #(
     parameter bit NAV_PUB_EN = 1'b1,
@@ -34,14 +35,15 @@ module sng_regs
     output cfg_t cfg,
 
     // Table ports
-           sng_host_if.host              lookup_host   [SLICES],
-           sng_host_if.host              leg_host      [SLICES],
-           sng_host_if.host              fanout_host   [SLICES],
-           sng_host_if.host              resolver_host,
-           sng_host_if.host              scrub_host,
-           sng_host_if.host              tracker_host,
-           sng_bg_if.host                basket_bg,
-    output logic            [BANK_W-1:0] basket_bg_bank,
+           sng_host_if.host                    lookup_host   [SLICES],
+           sng_host_if.host                    leg_host      [SLICES],
+           sng_host_if.host                    fanout_host   [SLICES],
+           sng_host_if.host                    resolver_host,
+           sng_host_if.host                    scrub_host,
+           sng_host_if.host                    tracker_host,
+           sng_bg_if.host                      basket_bg,
+    output logic                  [BANK_W-1:0] basket_bg_bank,
+           sng_table_note_if.regs              table_note,
 
     // Event pulses
     input logic [         LANES-1:0][EV_PARSE_COUNT-1:0] parse_events,
@@ -50,9 +52,10 @@ module sng_regs
     input logic [  EV_OUT_COUNT-1:0]                     out_events,
     input logic [EV_SCRUB_COUNT-1:0]                     scrub_events,
 
-    input  logic init_done,
-    input  logic swap_active,
-    output logic irq
+    input  logic          init_done,
+    input  logic          swap_active,
+    input  scrub_status_t scrub_status,
+    output logic          irq
 );
 
   localparam int unsigned DATA_INDEX_W = $clog2(TBL_DATA_WORDS);
@@ -220,7 +223,7 @@ module sng_regs
     write_select[GROUP_OUT] =
         select_counter(reg_write_addr, CNT_OUT_BASE, 4 * EV_OUT_COUNT, 1, EV_OUT_COUNT);
     write_select[GROUP_SCRUB] =
-        select_counter(reg_write_addr, CNT_SCRUB_BASE, 4 * EV_SCRUB_COUNT, 1, EV_SCRUB_COUNT);
+        select_counter(reg_write_addr, CNT_SCRUB_BASE, CNT_SCRUB_STRIDE, 1, EV_SCRUB_COUNT);
     read_select[GROUP_PARSE] =
         select_counter(reg_read_addr, CNT_PARSE_BASE, CNT_PARSE_STRIDE, LANES, EV_PARSE_COUNT);
     read_select[GROUP_TRACK] =
@@ -230,7 +233,7 @@ module sng_regs
     read_select[GROUP_OUT] =
         select_counter(reg_read_addr, CNT_OUT_BASE, 4 * EV_OUT_COUNT, 1, EV_OUT_COUNT);
     read_select[GROUP_SCRUB] =
-        select_counter(reg_read_addr, CNT_SCRUB_BASE, 4 * EV_SCRUB_COUNT, 1, EV_SCRUB_COUNT);
+        select_counter(reg_read_addr, CNT_SCRUB_BASE, CNT_SCRUB_STRIDE, 1, EV_SCRUB_COUNT);
   end
 
   always_comb begin
@@ -344,9 +347,9 @@ module sng_regs
       .clear_all  (counter_clear),
       .clear_one  (reg_write && write_select[GROUP_SCRUB].hit),
       .clear_unit (1'b0),
-      .clear_event(write_select[GROUP_SCRUB].event_index[1:0]),
+      .clear_event(write_select[GROUP_SCRUB].event_index[2:0]),
       .read_unit  (1'b0),
-      .read_event (read_select[GROUP_SCRUB].event_index[1:0]),
+      .read_event (read_select[GROUP_SCRUB].event_index[2:0]),
       .read_count (group_count[GROUP_SCRUB])
   );
 
@@ -487,7 +490,10 @@ module sng_regs
       .bg_bank       (basket_bg_bank),
       .bg_req_ready  (basket_bg.req_ready),
       .bg_rsp_valid  (basket_bg.rsp_valid),
-      .bg_rsp        (basket_bg.rsp)
+      .bg_rsp        (basket_bg.rsp),
+      .note_valid    (table_note.cmd_valid),
+      .note_cmd      (table_note.cmd),
+      .note_busy     (table_note.busy)
   );
 
   // Connect the unit ports
@@ -565,6 +571,10 @@ module sng_regs
       reg_read_data[15:0] = scrub_interval;
     end else if (is_register(reg_read_addr, REG_PUBLISH_INTERVAL)) begin
       reg_read_data[15:0] = publish_interval;
+    end else if (is_register(reg_read_addr, REG_SCRUB_STATUS)) begin
+      reg_read_data[SCRUB_STATUS_BASKET+:BASKET_W] = scrub_status.basket;
+      reg_read_data[SCRUB_STATUS_PASS_OPEN]        = scrub_status.pass_open;
+      reg_read_data[SCRUB_STATUS_SWAPPING]         = scrub_status.swapping;
     end else if (is_register(reg_read_addr, REG_IRQ_STATUS)) begin
       reg_read_data[IRQ_COUNT-1:0] = irq_status;
     end else if (is_register(reg_read_addr, REG_IRQ_ENABLE)) begin

@@ -26,6 +26,7 @@ package sng_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TIME_PRESCALE = 16'h0038;
   localparam logic [REG_ADDR_W-1:0] REG_SCRUB_INTERVAL = 16'h003C;
   localparam logic [REG_ADDR_W-1:0] REG_PUBLISH_INTERVAL = 16'h0040;
+  localparam logic [REG_ADDR_W-1:0] REG_SCRUB_STATUS = 16'h0044;
   localparam logic [REG_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0050;
   localparam logic [REG_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0054;
   localparam logic [REG_ADDR_W-1:0] REG_IRQ_PENDING = 16'h0058;
@@ -34,7 +35,7 @@ package sng_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TBL_STATUS = 16'h0084;
   localparam logic [REG_ADDR_W-1:0] REG_TBL_DATA = 16'h0090;
 
-  localparam int unsigned SINGLE_REGISTERS = 19;
+  localparam int unsigned SINGLE_REGISTERS = 20;
   localparam logic [REG_ADDR_W-1:0] SINGLE_REGISTER_OFFSETS[SINGLE_REGISTERS] = '{
       REG_ID,
       REG_BUILD,
@@ -49,6 +50,7 @@ package sng_regs_pkg;
       REG_TIME_PRESCALE,
       REG_SCRUB_INTERVAL,
       REG_PUBLISH_INTERVAL,
+      REG_SCRUB_STATUS,
       REG_IRQ_STATUS,
       REG_IRQ_ENABLE,
       REG_IRQ_PENDING,
@@ -66,6 +68,7 @@ package sng_regs_pkg;
   localparam int unsigned CNT_SLICE_STRIDE = 'h40;
   localparam logic [REG_ADDR_W-1:0] CNT_OUT_BASE = 16'h1300;
   localparam logic [REG_ADDR_W-1:0] CNT_SCRUB_BASE = 16'h1380;
+  localparam int unsigned CNT_SCRUB_STRIDE = 'h20;
 
   // Register fields
   localparam int unsigned CTRL_TRIGGER_ENABLE = 0;
@@ -78,6 +81,9 @@ package sng_regs_pkg;
   localparam int unsigned STATUS_SWAP_ACTIVE = 1;
   localparam int unsigned BUILD_NAV_PUB = 0;
   localparam int unsigned BUILD_SHADOW = 1;
+  localparam int unsigned SCRUB_STATUS_BASKET = 0;
+  localparam int unsigned SCRUB_STATUS_PASS_OPEN = 16;
+  localparam int unsigned SCRUB_STATUS_SWAPPING = 17;
 
   // Reset values
   localparam logic [15:0] MAX_FRAME_RESET = 16'd1522;

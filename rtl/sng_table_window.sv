@@ -39,7 +39,12 @@ module sng_table_window
     output logic    [BANK_W-1:0] bg_bank,
     input  logic                 bg_req_ready,
     input  logic                 bg_rsp_valid,
-    input  bg_rsp_t              bg_rsp
+    input  bg_rsp_t              bg_rsp,
+
+    // Commands seen by the scrubber
+    output logic      note_valid,
+    output host_req_t note_cmd,
+    output logic      note_busy
 );
 
   localparam int unsigned BG_SETTLE_CYCLES = 8;
@@ -270,6 +275,18 @@ module sng_table_window
 
   assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data};
 
+  // Announce every started command a cycle after it is taken, once the registers hold it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note_valid <= 1'b0;
+    end else begin
+      note_valid <= accept && route.legal;
+    end
+  end
+
+  assign note_cmd = host_req;
+  assign note_busy = state != WINDOW_IDLE;
+
   // Bank background port
   assign basket = cmd.addr[BASKET_W-1:0];
   assign view = cmd.addr[BASKET_VIEW_LSB+:BASKET_VIEW_W];
@@ -301,7 +318,7 @@ module sng_table_window
       default: begin
         view_word = HOST_DATA_W'({
           bg_rsp.rebuilding,
-          bg_rsp.touched,
+          1'b0,
           bg_rsp.slot_mask,
           bg_rsp.row.slot_count,
           bg_rsp.row.etf_raw_ask,

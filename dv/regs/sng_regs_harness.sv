@@ -53,7 +53,12 @@ module sng_regs_harness
 
   input  logic init_done,
   input  logic swap_active,
+  input  logic [$bits(sng_scrub_pkg::scrub_status_t)-1:0] scrub_status,
   output logic irq,
+
+  output logic                         note_valid,
+  output logic [$bits(host_req_t)-1:0] note_cmd,
+  output logic                         note_busy,
 
   output logic build_nav_pub,
   output logic build_shadow
@@ -92,6 +97,10 @@ module sng_regs_harness
     .clk  (clk),
     .rst_n(rst_n)
   );
+  sng_table_note_if table_note (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
 
   sng_regs #(
     .NAV_PUB_EN(NAV_PUB_EN),
@@ -127,6 +136,7 @@ module sng_regs_harness
     .tracker_host  (tracker_host),
     .basket_bg     (basket_bg),
     .basket_bg_bank(bg_bank),
+    .table_note    (table_note),
     .parse_events  (parse_events),
     .track_events  (track_events),
     .slice_events  (slice_events),
@@ -134,8 +144,13 @@ module sng_regs_harness
     .scrub_events  (scrub_events),
     .init_done     (init_done),
     .swap_active   (swap_active),
+    .scrub_status  (sng_scrub_pkg::scrub_status_t'(scrub_status)),
     .irq           (irq)
   );
+
+  assign note_valid = table_note.cmd_valid;
+  assign note_cmd   = table_note.cmd;
+  assign note_busy  = table_note.busy;
 
   assign cfg_bits = cfg;
   assign build_nav_pub = NAV_PUB_EN;

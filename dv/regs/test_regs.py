@@ -30,12 +30,13 @@ CFG_FIELDS = [("lane_enable", 4), ("vlan_required", 4), ("vlan_id", 48), ("udp_p
               ("frame_timeout", 16), ("gap_hold", 16), ("hash_seed", 64), ("time_prescale", 16),
               ("trigger_enable", 1), ("swap_start", 1), ("scrub_enable", 1), ("scrub_interval", 16),
               ("publish_enable", 1), ("publish_interval", 16)]
-BG_REQ_FIELDS = [("op", 2), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
+BG_REQ_FIELDS = [("op", 1), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
 BG_RSP_FIELDS = [("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
                  ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
-                 ("coverage", 48), ("bad_critical", 16), ("slot_count", 48), ("slot_mask", 8), ("touched", 1),
-                 ("rebuilding", 1)]
-BG_READ, BG_INIT = 0, 2
+                 ("coverage", 48), ("bad_critical", 16), ("slot_count", 48), ("slot_mask", 8), ("rebuilding", 1)]
+BG_READ, BG_INIT = 0, 1
+HOST_REQ_FIELDS = [("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192)]
+SCRUB_STATUS_FIELDS = [("basket", 10), ("pass_open", 1), ("swapping", 1)]
 
 
 def unpack(value, fields):
@@ -182,7 +183,7 @@ class BankResponder:
                 if req["op"] == BG_READ:
                     self.answers.append((cycle + self.latency, self.rows.get((bank, req["row"]), 0)))
                 elif self.answer_init:
-                    self.answers.append((cycle + 1, random.getrandbits(634)))
+                    self.answers.append((cycle + 1, random.getrandbits(sum(width for _, width in BG_RSP_FIELDS))))
             ready = int(self.dut.bg_req_valid.value) and not ready
             rsp = None
             for answer in [a for a in self.answers if a[0] == cycle + 1]:
@@ -195,6 +196,7 @@ async def start(dut, init_done=1):
     dut.rst_n.value = 0
     dut.init_done.value = 0
     dut.swap_active.value = 0
+    dut.scrub_status.value = 0
     for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
         getattr(dut, name).value = 0
     for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arprot",
@@ -374,8 +376,8 @@ async def test_read_write(dut):
     dut._log.info("control bits and swap pulse checked")
 
     # Unmapped addresses
-    for addr in (0x0044, 0x005C, 0x0064, 0x0088, 0x00A8, 0x0100, 0x1038, 0x10FC, 0x111C, 0x1180, 0x122C,
-                 0x1310, 0x1390, 0x2000, 0xFFFC):
+    for addr in (0x0048, 0x005C, 0x0064, 0x0088, 0x00A8, 0x0100, 0x1038, 0x10FC, 0x111C, 0x1180, 0x122C,
+                 0x1310, 0x1394, 0x2000, 0xFFFC):
         value, resp = await read(axil, addr)
         assert resp == AxiResp.SLVERR and value == 0, f"read 0x{addr:04x}: {resp} 0x{value:x}"
         assert await write(axil, addr, 0x12345678) == AxiResp.SLVERR, f"write 0x{addr:04x}"
@@ -472,7 +474,7 @@ async def test_interrupts(dut):
         "track_events": (1 << 7 * 4) - 1 & ~sum(track_gap << (7 * lane) for lane in range(4)),
         "slice_events": (1 << 11 * 4) - 1 & ~sum(insert_fail << (11 * s) for s in range(4)),
         "out_events": 0xF,
-        "scrub_events": 0xF & ~(1 << 1 | 1 << 3),
+        "scrub_events": 0x1F & ~(1 << 1 | 1 << 3),
     }
     for name, bits in quiet.items():
         await pulse(dut, name, bits)
@@ -525,7 +527,7 @@ async def test_counters(dut):
     watchdog = Watchdog(dut)
     rng = random.Random(11)
     layout = {"parse_events": ("parse", 4, 14), "track_events": ("track", 4, 7), "slice_events": ("slice", 4, 11),
-              "out_events": ("out", 1, 4), "scrub_events": ("scrub", 1, 4)}
+              "out_events": ("out", 1, 4), "scrub_events": ("scrub", 1, 5)}
     expected = {key: 0 for key in regs.all_counters()}
 
     for cycle in range(600):
@@ -778,7 +780,7 @@ async def test_basket_rows(dut):
             row["nav_ask_sum"] | row["nav_ask_carry"] << 80,
             row["etf_scaled_bid"] | row["etf_scaled_ask"] << 64 | row["coverage"] << 128 | row["bad_critical"] << 176,
             (row["etf_raw_bid"] | row["etf_raw_ask"] << 32 | row["slot_count"] << 64 | row["slot_mask"] << 112
-             | row["touched"] << 120 | row["rebuilding"] << 121),
+             | row["rebuilding"] << 121),
         ]
         for view, expected in enumerate(views):
             bank.seen.clear()
@@ -797,6 +799,7 @@ async def test_reset_edges(dut):
     dut.rst_n.value = 0
     dut.init_done.value = 0
     dut.swap_active.value = 0
+    dut.scrub_status.value = 0
     for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
         getattr(dut, name).value = 0
     Watchdog(dut)
@@ -879,3 +882,81 @@ async def test_reset_edges(dut):
     assert await raw_read(dut, regs.BY_NAME["TBL_STATUS"].offset) == regs.TBL_BUSY, "window state kept over reset"
     assert await raw_read(dut, regs.BY_NAME["TBL_DATA0"].offset) == 0, "late answer written after reset"
     dut._log.info("reset aborts the table command")
+
+
+@cocotb.test()
+async def test_scrub_status(dut):
+    """SCRUB_STATUS shows the scrubber's basket, open pass and swap, and ignores writes."""
+    await start(dut)
+    axil = master(dut)
+    Watchdog(dut)
+    rng = random.Random(13)
+    address = regs.BY_NAME["SCRUB_STATUS"].offset
+    for _ in range(20):
+        fields = {"basket": rng.getrandbits(10), "pass_open": rng.getrandbits(1), "swapping": rng.getrandbits(1)}
+        dut.scrub_status.value = pack(fields, SCRUB_STATUS_FIELDS)
+        assert await write(axil, address, 0xFFFFFFFF) == AxiResp.OKAY
+        value, resp = await read(axil, address)
+        expected = fields["basket"] | fields["pass_open"] << 16 | fields["swapping"] << 17
+        assert resp == AxiResp.OKAY and value == expected, f"SCRUB_STATUS 0x{value:x}, expected 0x{expected:x}"
+    dut._log.info("SCRUB_STATUS follows the scrubber")
+
+
+@cocotb.test()
+async def test_table_note(dut):
+    """Every started table command is announced once with its word, and busy covers it to its end."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    bank = BankResponder(dut)
+    bank.answer_init = True
+    rng = random.Random(17)
+    shadow = int(dut.build_shadow.value)
+    notes = []
+    busy_trace = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            busy_trace.append(int(dut.note_busy.value))
+            if int(dut.note_valid.value):
+                notes.append((unpack(int(dut.note_cmd.value), HOST_REQ_FIELDS), int(dut.note_busy.value)))
+
+    cocotb.start_soon(watch())
+    started = [("LEG_CONFIG", regs.OP_WRITE, 2, 100), ("LEG_STATE", regs.OP_READ, 1, 7),
+               ("LIST0", regs.OP_WRITE, 3, 4000), ("SYMBOL", regs.OP_INSERT, 0, 0),
+               ("SYMBOL", regs.OP_DELETE, 1, 0), ("BASKET_INIT", regs.OP_WRITE, 0, 517),
+               ("BASKET_INIT", regs.OP_READ, 0, regs.basket_row_addr(9, 3)), ("SCRUB_LIST0", regs.OP_WRITE, 0, 31000),
+               ("SCRUB_BASKET", regs.OP_WRITE, 0, 12), ("INDIRECT", regs.OP_WRITE, 0, 200)]
+    if shadow:
+        started.append(("LIST1", regs.OP_WRITE, 0, 10))
+    refused = [("LEG_CONFIG", regs.OP_WRITE, 0, 2560), ("SYMBOL", regs.OP_WRITE, 0, 0), ("BASKET", regs.OP_INSERT, 0, 0)]
+    if not shadow:
+        refused.append(("SCRUB_LIST1", regs.OP_WRITE, 0, 0))
+    for table, op, slice_index, addr in started + refused:
+        word = rng.getrandbits(192)
+        before = len(notes)
+        status = await command(axil, watchdog, table, op, slice_index, addr, word)
+        await ClockCycles(dut.clk, 2)
+        if (table, op, slice_index, addr) in refused:
+            assert status & regs.TBL_ERROR, f"{table} op {op} at {addr} was not refused"
+            assert len(notes) == before, f"refused {table} command was announced"
+            continue
+        assert status & regs.TBL_ERROR == 0, f"{table} op {op}: 0x{status:x}"
+        assert len(notes) == before + 1, f"{table} op {op}: {len(notes) - before} notes"
+        note, busy = notes[-1]
+        assert busy, f"{table}: busy low when the command was announced"
+        assert note == {"op": op, "table_sel": regs.TABLES[table], "addr": addr, "wdata": word}, f"{table}: {note}"
+        assert busy_trace[-1] == 0, f"{table}: busy still high after the command ended"
+        dut._log.info("%s op %d announced with its word", table, op)
+
+    # A command written while one runs is ignored and not announced
+    units.latency[PORT_NAMES.index("tracker")] = 60
+    before = len(notes)
+    await command(axil, watchdog, "INDIRECT", regs.OP_READ, 0, 3, wait=False)
+    await command(axil, watchdog, "LEG_CONFIG", regs.OP_WRITE, 0, 3, wait=False)
+    await ClockCycles(dut.clk, 120)
+    assert len(notes) == before + 1 and notes[-1][0]["table_sel"] == regs.TABLES["INDIRECT"]
+    dut._log.info("an ignored command is not announced")

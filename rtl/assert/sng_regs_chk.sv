@@ -27,6 +27,9 @@ module sng_regs_chk
     input logic      [HOST_PORTS-1:0] host_req_ready,
     input host_req_t                  host_req,
     input logic                       window_timeout,
+    input logic                       note_valid,
+    input host_req_t                  note_cmd,
+    input logic                       note_busy,
     input logic                       init_done
 );
 
@@ -132,6 +135,30 @@ module sng_regs_chk
       host_req
   )) || window_timeout);
 
+  // Table notes: one per started command, busy until it ends, and every unit request announced
+  logic note_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note_seen_q <= 1'b0;
+    end else if (note_valid) begin
+      note_seen_q <= 1'b1;
+    end else if (!note_busy) begin
+      note_seen_q <= 1'b0;
+    end
+  end
+
+  a_note_busy :
+  assert property (note_valid |-> note_busy);
+  a_note_once :
+  assert property (note_valid |-> !note_seen_q);
+  a_note_before_request :
+  assert property (|host_req_valid |-> note_busy && (note_seen_q || note_valid));
+  a_note_request_word :
+  assert property (|host_req_valid |-> host_req == note_cmd);
+  a_note_stable :
+  assert property (note_busy |-> $stable(note_cmd) || !$past(note_busy));
+
 endmodule
 
 bind sng_regs sng_regs_chk u_sng_regs_chk (
@@ -158,5 +185,8 @@ bind sng_regs sng_regs_chk u_sng_regs_chk (
     .host_req_ready(host_req_ready),
     .host_req      (host_req),
     .window_timeout(window_timeout),
+    .note_valid    (table_note.cmd_valid),
+    .note_cmd      (table_note.cmd),
+    .note_busy     (table_note.busy),
     .init_done     (init_done)
 );
