@@ -438,6 +438,8 @@ module sng_top
   end
 
   // Scrubber and weight swap
+  sng_scrub_pkg::scrub_status_t scrub_status;
+
   sng_scrubber #(
       .SHADOW_EN(SHADOW_EN)
   ) u_scrubber (
@@ -451,6 +453,7 @@ module sng_top
       .host     (scrub_host),
       .note     (table_note),
       .events   (scrub_events),
+      .status   (scrub_status),
       .init_done(scrub_init_done)
   );
 
@@ -497,6 +500,7 @@ module sng_top
       .scrub_events  (scrub_events),
       .init_done     (init_done),
       .swap_active   (wset.swap_active),
+      .scrub_status  (scrub_status),
       .irq           (irq)
   );
 
