@@ -281,6 +281,19 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.note_busy.value = 0
 
+    async def check_swap_ignored(self):
+        """Without set 1 a swap start does nothing and set 1 tables refuse commands."""
+        dut = self.dut
+        await self.pulse_swap()
+        await ClockCycles(dut.clk, 300)
+        assert int(dut.swap_active.value) == 0 and int(dut.set_sel.value) == 0, "swap started without set 1"
+        assert self.counts()[EV_SWAP] == 0 and not self.env.fix_log, "swap ran without set 1"
+        rsp = await self.host(HOST_WRITE, TBL_SCRUB_LIST1, 5, 1)
+        assert rsp["error"] == 1, "list 1 write accepted without set 1"
+        rsp = await self.host(HOST_READ, TBL_SCRUB_BASKET, (1 << 10) | 5)
+        assert rsp["error"] == 1, "set 1 basket read accepted without set 1"
+        self.check_rows(range(POPULATED), "after an ignored swap")
+
     def opens_of(self, number):
         return [fix for fix in self.env.fix_log if fix["op"] == FIX_OPEN and fix["basket"] == number]
 
@@ -495,15 +508,7 @@ async def test_swap_halted_critical(dut):
     bench = await setup(dut, 14)
     await bench.bring_up()
     if not bench.shadow:
-        await bench.pulse_swap()
-        await ClockCycles(dut.clk, 300)
-        assert int(dut.swap_active.value) == 0 and int(dut.set_sel.value) == 0, "swap started without set 1"
-        assert bench.counts()[EV_SWAP] == 0 and not bench.env.fix_log, "swap ran without set 1"
-        rsp = await bench.host(HOST_WRITE, TBL_SCRUB_LIST1, 5, 1)
-        assert rsp["error"] == 1, "list 1 write accepted without set 1"
-        rsp = await bench.host(HOST_READ, TBL_SCRUB_BASKET, (1 << 10) | 5)
-        assert rsp["error"] == 1, "set 1 basket read accepted without set 1"
-        bench.check_rows(range(POPULATED), "after an ignored swap")
+        await bench.check_swap_ignored()
         return
 
     # Buffer some legs of the new lists at speculative prices in two slots
@@ -546,6 +551,8 @@ async def test_swap_order_and_retry(dut):
     """A new list out of order leaves its basket rebuilding on the new set; an aborted rebuild runs again."""
     bench = await setup(dut, 20)
     if not bench.shadow:
+        await bench.bring_up()
+        await bench.check_swap_ignored()
         return
     entries = bench.world.sets[1][2].entries
     entries[0], entries[1] = entries[1], entries[0]
