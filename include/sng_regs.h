@@ -20,6 +20,7 @@
 #define SNG_TIME_PRESCALE    0x0038u
 #define SNG_SCRUB_INTERVAL   0x003Cu
 #define SNG_PUBLISH_INTERVAL 0x0040u
+#define SNG_SCRUB_STATUS     0x0044u
 #define SNG_IRQ_STATUS       0x0050u
 #define SNG_IRQ_ENABLE       0x0054u
 #define SNG_IRQ_PENDING      0x0058u
@@ -36,6 +37,12 @@
 /* STATUS */
 #define SNG_STATUS_INIT_DONE   (1u << 0)
 #define SNG_STATUS_SWAP_ACTIVE (1u << 1)
+
+/* SCRUB_STATUS */
+#define SNG_SCRUB_STATUS_BASKET_SHIFT 0
+#define SNG_SCRUB_STATUS_BASKET_MASK  0x000003FFu
+#define SNG_SCRUB_STATUS_PASS_OPEN    (1u << 16)
+#define SNG_SCRUB_STATUS_SWAPPING     (1u << 17)
 
 /* CTRL */
 #define SNG_CTRL_TRIGGER_ENABLE (1u << 0)
@@ -210,7 +217,6 @@
 #define SNG_VIEW_SLOT_COUNT_LSB    64
 #define SNG_VIEW_SLOT_COUNT_WIDTH  6
 #define SNG_VIEW_SLOT_MASK_LSB     112
-#define SNG_VIEW_TOUCHED_BIT       120
 #define SNG_VIEW_REBUILDING_BIT    121
 
 /* Scrubber tables (scrub_entry_t, scrub_basket_t) */
@@ -303,6 +309,7 @@ enum sng_scrub_event {
   SNG_EV_SCRUB_CORRECT,
   SNG_EV_SCRUB_RETRY,
   SNG_EV_SCRUB_SWAP,
+  SNG_EV_SCRUB_ORDER,
   SNG_EV_SCRUB_COUNT
 };
 
