@@ -1406,7 +1406,10 @@ Each weight set has a basket-major list of 32,768 entries and, per basket, its c
    * - 92:29
      - cash, signed
 
-Load both before you set ``SCRUB_ENABLE``. The scrubber corrects a basket to what these tables say.
+Load both before you set ``SCRUB_ENABLE``. The scrubber corrects a basket to what these tables say. Place a
+basket's entries together, sorted by slice and then by local leg index, with each leg at most once. A list out of
+that order is never checked and counts ``ORDER`` (see Scrubber and weight swap). Writing a basket's entries or its
+word while its pass is open aborts the pass, which then runs again.
 
 Indirection and channels
 ^^^^^^^^^^^^^^^^^^^^^^^^
