@@ -5,9 +5,9 @@ module sng_scrubber_builds
 #(
     parameter int unsigned BUILDS = 2
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input cfg_t [BUILDS-1:0]      cfg,
+    input logic              clk,
+    input logic              rst_n,
+    input cfg_t [BUILDS-1:0] cfg,
 
     // Frame controller broadcast
     input slot_state_e [BUILDS-1:0][        SLOTS-1:0] slot_state,
@@ -18,22 +18,26 @@ module sng_scrubber_builds
     input logic        [BUILDS-1:0]                    gap_sweep,
     input logic        [BUILDS-1:0][SWEEP_TOKEN_W-1:0] sweep_token,
 
-    // Bank background ports and fixes
-    output logic    [BUILDS-1:0][BANKS-1:0] bg_req_valid,
-    output bg_req_t [BUILDS-1:0][BANKS-1:0] bg_req,
-    input  logic    [BUILDS-1:0][BANKS-1:0] bg_req_ready,
-    input  logic    [BUILDS-1:0][BANKS-1:0] bg_rsp_valid,
-    input  bg_rsp_t [BUILDS-1:0][BANKS-1:0] bg_rsp,
-    output logic    [BUILDS-1:0][BANKS-1:0] fix_valid,
-    output fix_t    [BUILDS-1:0][BANKS-1:0] fix_data,
-    input  logic    [BUILDS-1:0][BANKS-1:0] fix_ready,
+    // Bank pass commands
+    output logic      [BUILDS-1:0][BANKS-1:0] fix_req_valid,
+    output fix_t      [BUILDS-1:0][BANKS-1:0] fix_req,
+    input  logic      [BUILDS-1:0][BANKS-1:0] fix_req_ready,
+    input  logic      [BUILDS-1:0][BANKS-1:0] fix_done_valid,
+    input  fix_done_t [BUILDS-1:0][BANKS-1:0] fix_done,
 
-    // Committed leg reads
-    output logic      [BUILDS-1:0][SLICES-1:0]            leg_req_valid,
-    output logic      [BUILDS-1:0][SLICES-1:0][LEG_W-1:0] leg_req_leg,
-    input  logic      [BUILDS-1:0][SLICES-1:0]            leg_req_ready,
-    input  logic      [BUILDS-1:0][SLICES-1:0]            leg_rsp_valid,
-    input  leg_view_t [BUILDS-1:0][SLICES-1:0]            leg_rsp,
+    // Scrub pass reads
+    output logic      [BUILDS-1:0][SLICES-1:0]             leg_pass_open,
+    output logic      [BUILDS-1:0][SLICES-1:0][PASS_W-1:0] leg_pass,
+    output logic      [BUILDS-1:0][SLICES-1:0]             leg_req_valid,
+    output logic      [BUILDS-1:0][SLICES-1:0][ LEG_W-1:0] leg_req_leg,
+    input  logic      [BUILDS-1:0][SLICES-1:0]             leg_req_ready,
+    input  logic      [BUILDS-1:0][SLICES-1:0]             leg_rsp_valid,
+    input  leg_view_t [BUILDS-1:0][SLICES-1:0]             leg_rsp,
+
+    // Table notes
+    input logic      [BUILDS-1:0] note_cmd_valid,
+    input host_req_t [BUILDS-1:0] note_cmd,
+    input logic      [BUILDS-1:0] note_busy,
 
     // Weight sets
     output logic [BUILDS-1:0][BASKETS-1:0] set_sel,
@@ -46,8 +50,9 @@ module sng_scrubber_builds
     output logic      [BUILDS-1:0] host_rsp_valid,
     output host_rsp_t [BUILDS-1:0] host_rsp,
 
-    output logic [BUILDS-1:0][EV_SCRUB_COUNT-1:0] events,
-    output logic [BUILDS-1:0]                     init_done
+    output logic                         [BUILDS-1:0][EV_SCRUB_COUNT-1:0] events,
+    output sng_scrub_pkg::scrub_status_t [BUILDS-1:0]                     status,
+    output logic                         [BUILDS-1:0]                     init_done
 );
 
   // Build 0 holds the shadow lists, build 1 is the lean one
@@ -56,13 +61,11 @@ module sng_scrubber_builds
         .clk  (clk),
         .rst_n(rst_n)
     );
-    sng_bg_if bg_if[BANKS] (
+    sng_fix_if fix_if[BANKS] (
         .clk  (clk),
         .rst_n(rst_n)
     );
-    sng_stream_if #(
-        .T(fix_t)
-    ) fix_if[BANKS] (
+    sng_table_note_if note_if (
         .clk  (clk),
         .rst_n(rst_n)
     );
@@ -88,17 +91,16 @@ module sng_scrubber_builds
     assign ctl.sweep_token  = sweep_token[build];
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      assign bg_req_valid[build][bank] = bg_if[bank].req_valid;
-      assign bg_req[build][bank]       = bg_if[bank].req;
-      assign bg_if[bank].req_ready     = bg_req_ready[build][bank];
-      assign bg_if[bank].rsp_valid     = bg_rsp_valid[build][bank];
-      assign bg_if[bank].rsp           = bg_rsp[build][bank];
-      assign fix_valid[build][bank]    = fix_if[bank].valid;
-      assign fix_data[build][bank]     = fix_if[bank].data;
-      assign fix_if[bank].ready        = fix_ready[build][bank];
+      assign fix_req_valid[build][bank] = fix_if[bank].req_valid;
+      assign fix_req[build][bank]       = fix_if[bank].req;
+      assign fix_if[bank].req_ready     = fix_req_ready[build][bank];
+      assign fix_if[bank].done_valid    = fix_done_valid[build][bank];
+      assign fix_if[bank].done          = fix_done[build][bank];
     end
 
     for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      assign leg_pass_open[build][slice] = leg_if[slice].pass_open;
+      assign leg_pass[build][slice]      = leg_if[slice].pass;
       assign leg_req_valid[build][slice] = leg_if[slice].req_valid;
       assign leg_req_leg[build][slice]   = leg_if[slice].req_leg;
       assign leg_if[slice].req_ready     = leg_req_ready[build][slice];
@@ -108,6 +110,10 @@ module sng_scrubber_builds
 
     assign set_sel[build]        = wset_if.set_sel;
     assign swap_active[build]    = wset_if.swap_active;
+
+    assign note_if.cmd_valid     = note_cmd_valid[build];
+    assign note_if.cmd           = note_cmd[build];
+    assign note_if.busy          = note_busy[build];
 
     assign host_if.req_valid     = host_req_valid[build];
     assign host_if.req           = host_req[build];
@@ -122,12 +128,13 @@ module sng_scrubber_builds
         .rst_n    (rst_n),
         .cfg      (cfg[build]),
         .ctl      (ctl),
-        .bg       (bg_if),
-        .fix_out  (fix_if),
+        .fix      (fix_if),
         .leg      (leg_if),
         .wset     (wset_if),
         .host     (host_if),
+        .note     (note_if),
         .events   (events[build]),
+        .status   (status[build]),
         .init_done(init_done[build])
     );
   end
