@@ -27,9 +27,11 @@ Missed targets and checks not run
 Open design points
 ------------------
 
-- A large basket under steady traffic may never finish a scrub or a weight swap, because any update to the basket
-  during its recompute forces a retry (design review S6). During a swap the basket stays marked rebuilding and
-  cannot trigger.
+- A table command accepted after a scrub pass has sent its check, and before the bank has answered it, does not abort
+  the pass. The check carries values read before the command, so a spoiling command in that window is corrected only
+  by the basket's next pass.
+- The scrub bench checks the scrubber against Python models of the slices' read ports and the banks' capture rows.
+  The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
 - The symbol lookup keeps two copies of each cuckoo way so that host updates never delay a lookup. This doubles the
   lookup memory.
 - Inputs of the crossbar held back by one blocked bank can fill the shared pool up to their caps, after which the
