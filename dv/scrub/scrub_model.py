@@ -204,6 +204,7 @@ class Environment:
         self.slice_queue = [collections.deque() for _ in range(SLICES)]
         self.cursor = [-1] * SLICES
         self.reads = []
+        self.read_cycles = []
         self.fix_queue = collections.deque()
         self.fix_waiting = False
         self.fix_log = []
@@ -347,6 +348,7 @@ class Environment:
                 view = self.world.leg(key)
                 view = Leg(view.bid, view.ask, view.fresh, view.speculative, view.slot)
                 self.reads.append((self.pass_number, key, view))
+                self.read_cycles.append(self.cycle)
                 self.cursor[index] = max(self.cursor[index], leg_index)
                 due = self.cycle + self.rng.randint(*self.read_latency)
                 if self.slice_queue[index]:
@@ -390,6 +392,8 @@ class Environment:
         if self.fix_queue and self.fix_queue[0][0] <= self.cycle:
             _, bank, fix = self.fix_queue.popleft()
             self.land_walks()
+            if fix["op"] == FIX_CHECK and self.read_cycles:
+                fix["read_span"] = self.read_cycles[-1] - self.read_cycles[0] + 1
             if fix["op"] == FIX_CHECK and self.on_check:
                 self.on_check(fix)
             mismatch = self.apply_fix(bank, fix)
@@ -405,6 +409,7 @@ class Environment:
                 self.open_basket = fix["basket"]
                 self.cursor = [-1] * SLICES
                 self.reads = []
+                self.read_cycles = []
                 self.pass_state = True
                 if fix["swap"]:
                     self.refresh_set = fix["basket"]

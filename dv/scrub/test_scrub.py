@@ -341,6 +341,13 @@ async def test_corrupt_corrected(dut):
     assert bench.env.mismatches == 5
     bench.check_rows(range(POPULATED), "after the corrections")
 
+    # With every read taken at once, the reads of a pass leave one a cycle
+    for fix in bench.env.fix_log:
+        if fix["op"] == FIX_CHECK and fix["basket"] < POPULATED:
+            entries = len(bench.world.sets[0][fix["basket"]].entries)
+            assert fix["read_span"] == entries, f"basket {fix['basket']}: {entries} reads took {fix['read_span']} cycles"
+    log(dut, "reads issued one a cycle")
+
 
 @cocotb.test()
 async def test_ticks_during_pass(dut):
