@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 Each entry is a test that fails, a target that is missed, a check that is not run, or a weakness, with its reason.
 The bench runner reads the test names written as ``bench::test`` below and reports those tests as known failures
 instead of failing the run.
@@ -32,6 +31,11 @@ Open design points
   by the basket's next pass.
 - The scrub bench checks the scrubber against Python models of the slices' read ports and the banks' capture rows.
   The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
+- A scrub pass's drain barrier also waits for a frame that is still arriving on a lane. A committed frame of 41
+  records on a leg in no basket, sent at one beat every 16 cycles, held the pass of an empty basket open for 1,280
+  cycles, where such a pass otherwise takes 40 to 120. In the R14 case of the top_scrub bench
+  (SwapSpeculativeLegTest) the rebuild's check therefore lands after the long frame's kill. Under line-rate traffic
+  the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
 - The symbol lookup keeps two copies of each cuckoo way so that host updates never delay a lookup. This doubles the
   lookup memory.
 - The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
