@@ -849,11 +849,13 @@ The scrubber needs each basket's list sorted by slice and then by local leg inde
 leg appears at most once. An entry out of that order, or with a local leg index of 2,560 or more, ends the pass
 without a check. It counts ``ORDER``, and the scrubber goes on with the next basket.
 
-The following table commands abort a pass of basket ``B`` when they are accepted while the pass is open, or are still
-in progress when it opens: a write to ``B``'s entries or ``B``'s word in the scrubber tables of the set being read, a
-write to a membership list row with an entry for ``B``, an initialization of ``B``'s row, and every leg configuration
-write, symbol insert or delete and indirection table write, because these can move a leg. An aborted pass counts
-``RETRY`` and changes nothing in the row, and the scrubber starts a new pass of the same basket at once.
+The following table commands spoil a pass of basket ``B``: a write to ``B``'s entries or ``B``'s word in the scrubber
+tables of the set being read, a write to a membership list row with an entry for ``B``, an initialization of ``B``'s
+row, and every leg configuration write, symbol insert or delete and indirection table write, because these can move a
+leg. A pass does not open while such a command is in progress. One accepted while the pass is open, up to the moment
+its check is sent, aborts it. An aborted pass counts ``RETRY`` and changes nothing in the row. The scrubber then waits
+for one drain barrier and starts a new pass of the same basket. A pass that ends for ``ORDER`` waits for a drain barrier
+in the same way before the next basket.
 
 A read takes a free slot of its slice's leg pipeline, or a forced one after waiting 15 cycles, and needs no room in the
 walk queue. Reads of a pass go to one slice at a time, in list order. With traffic at the line rate of the performance

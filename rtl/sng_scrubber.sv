@@ -37,7 +37,8 @@ module sng_scrubber
     ST_SEND,
     ST_WAIT,
     ST_SUM,
-    ST_BARRIER
+    ST_BARRIER,
+    ST_SETTLE
   } state_e;
 
   state_e                      state_q;
@@ -297,6 +298,7 @@ module sng_scrubber
   logic                       pass_open_q;
   logic                       window_q;
   logic                       abort_q;
+  logic                       retry_q;
   logic                       fix_valid_q;
   fix_t                       fix_q;
   logic      [     BANKS-1:0] fix_ready;
@@ -403,18 +405,24 @@ module sng_scrubber
   logic interval_done;
   logic scrub_go;
   logic pass_end;
+  logic pass_step;
   logic window_open;
+  logic open_blocked;
 
-  assign last_basket   = basket_q == BASKET_W'(BASKETS - 1);
+  assign last_basket = basket_q == BASKET_W'(BASKETS - 1);
   assign interval_done = idle_q >= cfg.scrub_interval;
-  assign scrub_go      = init_done && cfg.scrub_enable && interval_done;
-  assign basket_read   = state_q == ST_WORD;
-  assign window_open   = state_q == ST_WORD_DATA;
-  assign dot_start     = (state_q == ST_WAIT) && (fix_q.op == FIX_OPEN) && fix_answer && !abort_q;
-  assign dot_stop      = abort_q;
-  assign barrier_start = (state_q == ST_SUM) && dot_done && !abort_q && !dot_order_error;
+  assign scrub_go = init_done && cfg.scrub_enable && interval_done;
+  assign basket_read = state_q == ST_WORD;
+  assign window_open = state_q == ST_WORD_DATA;
+  assign open_blocked = note_hit_new || note_hit_held;
+  assign dot_start = (state_q == ST_WAIT) && (fix_q.op == FIX_OPEN) && fix_answer && !abort_q;
+  assign dot_stop = abort_q;
+  assign barrier_start = ((state_q == ST_SUM) && dot_done && !abort_q && !dot_order_error) ||
+      ((state_q == ST_WAIT) && (fix_q.op == FIX_ABORT) && fix_answer);
 
-  assign pass_end      = (state_q == ST_WAIT) && (fix_q.op != FIX_OPEN) && fix_answer;
+  assign pass_end = (state_q == ST_WAIT) && (fix_q.op != FIX_OPEN) && fix_answer;
+  assign pass_step     = ((state_q == ST_WAIT) && (fix_q.op == FIX_CHECK) && fix_answer) ||
+      ((state_q == ST_SETTLE) && barrier_clear && !retry_q);
 
   // Close the window to table commands once the check is sent
   always_ff @(posedge clk) begin
@@ -422,9 +430,9 @@ module sng_scrubber
       window_q <= 1'b0;
       abort_q  <= 1'b0;
     end else begin
-      if (window_open) begin
+      if (window_open && !open_blocked) begin
         window_q <= 1'b1;
-        abort_q  <= note_hit_new || note_hit_held;
+        abort_q  <= 1'b0;
       end else if (window_q && note_hit_new) begin
         abort_q <= 1'b1;
       end
@@ -450,6 +458,7 @@ module sng_scrubber
       idle_q        <= '0;
       pass_q        <= '0;
       pass_open_q   <= 1'b0;
+      retry_q       <= 1'b0;
       fix_valid_q   <= 1'b0;
       events        <= '0;
     end else begin
@@ -489,16 +498,20 @@ module sng_scrubber
           end
         end
 
-        // Open the pass in the basket's bank
+        // Open the pass in the basket's bank, once no command that would spoil it is in progress
         ST_WORD_DATA: begin
-          basket_word_q <= word_now;
-          fix_valid_q   <= 1'b1;
-          fix_q         <= '0;
-          fix_q.op      <= FIX_OPEN;
-          fix_q.basket  <= basket_q;
-          fix_q.pass    <= pass_q;
-          fix_q.swap    <= swapping_q;
-          state_q       <= ST_SEND;
+          if (open_blocked) begin
+            state_q <= ST_WORD;
+          end else begin
+            basket_word_q <= word_now;
+            fix_valid_q   <= 1'b1;
+            fix_q         <= '0;
+            fix_q.op      <= FIX_OPEN;
+            fix_q.basket  <= basket_q;
+            fix_q.pass    <= pass_q;
+            fix_q.swap    <= swapping_q;
+            state_q       <= ST_SEND;
+          end
         end
 
         ST_SEND: begin
@@ -525,43 +538,34 @@ module sng_scrubber
                 end
               end
 
-              // Retry the same basket at once, unless a swap waits for the scrub pass to end
+              // Close the pass, and after an abort let its marked walks drain before the next pass
               default: begin
                 pass_open_q <= 1'b0;
-                if (fix_q.op == FIX_ABORT && abort_q) begin
-                  events[EV_SCRUB_RETRY] <= 1'b1;
-                  if (!swapping_q && swap_active_q) begin
-                    state_q <= ST_IDLE;
-                  end else begin
-                    pass_q  <= pass_q + 1'b1;
-                    state_q <= ST_WORD;
-                  end
+                retry_q     <= fix_q.op == FIX_ABORT && abort_q;
+                if (fix_q.op == FIX_ABORT) begin
+                  events[EV_SCRUB_RETRY] <= abort_q;
+                  events[EV_SCRUB_ORDER] <= !abort_q;
+                  state_q                <= ST_SETTLE;
                 end else begin
-                  if (fix_q.op == FIX_ABORT) begin
-                    events[EV_SCRUB_ORDER] <= 1'b1;
-                  end else if (!swapping_q) begin
+                  if (!swapping_q) begin
                     events[EV_SCRUB_PASS]    <= !fix_done[bank_sel].mismatch;
                     events[EV_SCRUB_CORRECT] <= fix_done[bank_sel].mismatch;
                   end
-                  if (!swapping_q) begin
-                    scrub_next_q <= basket_q + 1'b1;
-                    idle_q       <= '0;
-                    state_q      <= ST_IDLE;
-                  end else if (last_basket) begin
-                    events[EV_SCRUB_SWAP] <= 1'b1;
-                    swap_active_q         <= 1'b0;
-                    swapping_q            <= 1'b0;
-                    idle_q                <= '0;
-                    state_q               <= ST_IDLE;
-                  end else begin
-                    basket_q  <= basket_q + 1'b1;
-                    flipped_q <= 1'b0;
-                    pass_q    <= pass_q + 1'b1;
-                    state_q   <= ST_WORD;
-                  end
+                  state_q <= ST_IDLE;
                 end
               end
             endcase
+          end
+        end
+
+        // Retry the same basket, unless a swap waits for the scrub pass to end
+        ST_SETTLE: begin
+          if (barrier_clear) begin
+            state_q <= ST_IDLE;
+            if (retry_q && (swapping_q || !swap_active_q)) begin
+              pass_q  <= pass_q + 1'b1;
+              state_q <= ST_WORD;
+            end
           end
         end
 
@@ -603,6 +607,26 @@ module sng_scrubber
           state_q <= ST_IDLE;
         end
       endcase
+
+      // Move on to the next basket once a pass has ended without a retry
+      if (pass_step) begin
+        if (!swapping_q) begin
+          scrub_next_q <= basket_q + 1'b1;
+          idle_q       <= '0;
+          state_q      <= ST_IDLE;
+        end else if (last_basket) begin
+          events[EV_SCRUB_SWAP] <= 1'b1;
+          swap_active_q         <= 1'b0;
+          swapping_q            <= 1'b0;
+          idle_q                <= '0;
+          state_q               <= ST_IDLE;
+        end else begin
+          basket_q  <= basket_q + 1'b1;
+          flipped_q <= 1'b0;
+          pass_q    <= pass_q + 1'b1;
+          state_q   <= ST_WORD;
+        end
+      end
     end
   end
 
