@@ -18,6 +18,8 @@ module sng_symbol_lookup
   localparam int unsigned OUT_PTR_W = 2;
   localparam int unsigned OUT_CNT_W = 3;
   localparam int unsigned SLOT_PLACES = SYM_WAYS * SYM_SLOTS;
+  localparam int unsigned FORCE_WAIT = 64;
+  localparam int unsigned WAIT_W = 7;
 
   // Lookup pipeline
   logic                                        accept;
@@ -41,7 +43,13 @@ module sng_symbol_lookup
   logic                                        push;
   logic                                        pop;
 
-  // Table writes from the update engine
+  // Table port of the update engine
+  logic        [   SYM_WAYS-1:0]               table_rd_req;
+  logic        [   SYM_WAYS-1:0][BUCKET_W-1:0] table_rd_addr;
+  logic                                        table_grant;
+  logic        [     WAIT_W-1:0]               table_wait_q;
+  logic                                        table_force;
+  logic                                        lookup_room;
   logic        [   SYM_WAYS-1:0]               table_we;
   logic        [   SYM_WAYS-1:0][BUCKET_W-1:0] table_addr;
   sym_bucket_t [   SYM_WAYS-1:0]               table_wdata;
@@ -49,36 +57,53 @@ module sng_symbol_lookup
   logic                                        miss_q;
 
   sng_symbol_update u_update (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .host       (host),
-      .table_we   (table_we),
-      .table_addr (table_addr),
-      .table_wdata(table_wdata),
-      .insert_fail(insert_fail),
-      .init_done  (init_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .host         (host),
+      .table_rd_req (table_rd_req),
+      .table_rd_addr(table_rd_addr),
+      .table_grant  (table_grant),
+      .table_rdata  (look_bucket),
+      .table_we     (table_we),
+      .table_addr   (table_addr),
+      .table_wdata  (table_wdata),
+      .insert_fail  (insert_fail),
+      .init_done    (init_done)
   );
 
-  // Lookups own the read port of this copy every cycle. The update engine reads a second copy of its own
-  // and writes both, so host updates never take a lookup cycle.
+  // Share the read port, lookups first
+  assign lookup_room = init_done && ((out_count_q + OUT_CNT_W'(look_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
+  assign table_force = (table_wait_q == WAIT_W'(FORCE_WAIT));
+  assign rec_in.ready = lookup_room && !table_force;
+  assign accept = rec_in.valid && rec_in.ready;
+  assign table_grant = (|table_rd_req) && !accept;
+
+  // Count the cycles an engine read has waited. After 64 the input closes for one cycle to let the read through,
+  // so a table command makes progress under a lookup every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_wait_q <= '0;
+    end else if (table_grant || !(|table_rd_req)) begin
+      table_wait_q <= '0;
+    end else begin
+      table_wait_q <= table_wait_q + 1'b1;
+    end
+  end
+
   for (genvar way = 0; way < SYM_WAYS; way++) begin : g_way
     sng_ram_1r1w #(
         .DEPTH(CUCKOO_BUCKETS),
         .WIDTH(SYM_BUCKET_BITS)
     ) u_ram (
-        .clk    (clk),
-        .rd_en  (accept),
-        .rd_addr(way == 0 ? rec_in.data.bucket0 : rec_in.data.bucket1),
+        .clk(clk),
+        .rd_en(accept || (table_grant && table_rd_req[way])),
+        .rd_addr(accept ? (way == 0 ? rec_in.data.bucket0 : rec_in.data.bucket1) : table_rd_addr[way]),
         .rd_data(look_bucket[way]),
-        .wr_en  (table_we[way]),
+        .wr_en(table_we[way]),
         .wr_addr(table_addr[way]),
         .wr_data(table_wdata[way])
     );
   end
-
-  // Accept while the queue has room for every record in flight
-  assign rec_in.ready = init_done && ((out_count_q + OUT_CNT_W'(look_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
-  assign accept = rec_in.valid && rec_in.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -7,6 +7,10 @@ module sng_symbol_update
     input  logic                                         clk,
     input  logic                                         rst_n,
            sng_host_if.unit                              host,
+    output logic            [SYM_WAYS-1:0]               table_rd_req,
+    output logic            [SYM_WAYS-1:0][BUCKET_W-1:0] table_rd_addr,
+    input  logic                                         table_grant,
+    input  sym_bucket_t     [SYM_WAYS-1:0]               table_rdata,
     output logic            [SYM_WAYS-1:0]               table_we,
     output logic            [SYM_WAYS-1:0][BUCKET_W-1:0] table_addr,
     output sym_bucket_t     [SYM_WAYS-1:0]               table_wdata,
@@ -17,6 +21,7 @@ module sng_symbol_update
   typedef enum logic [3:0] {
     ST_INIT,
     ST_IDLE,
+    ST_HOME_READ,
     ST_READ_LOC,
     ST_FIND,
     ST_WALK_READ,
@@ -35,6 +40,7 @@ module sng_symbol_update
   logic            [     BUCKET_W-1:0]               sweep_q;
 
   host_op_e                                          op_q;
+  logic                                              by_id_q;
   sym_loc_t                                          loc_q;
   sym_host_wdata_t                                   data_q;
   logic            [     SYM_WAYS-1:0][BUCKET_W-1:0] home_q;
@@ -52,7 +58,7 @@ module sng_symbol_update
   sym_host_rdata_t                                   rsp_data_q;
   logic                                              fail_q;
 
-  // Engine copy of the ways
+  // Table port of the engine
   logic            [     SYM_WAYS-1:0]               ram_we;
   logic            [     SYM_WAYS-1:0][BUCKET_W-1:0] ram_addr;
   sym_bucket_t     [     SYM_WAYS-1:0]               ram_wdata;
@@ -154,16 +160,13 @@ module sng_symbol_update
     wr_entry = '0;
     wr_base = '0;
     unique case (state_q)
-      ST_IDLE: begin
-        if (accept && req_supported) begin
-          if (req_by_id || (host.req.op != HOST_READ)) begin
-            rd_req = '1;
-            rd_bucket[0] = bucket_hash(req_data.id, 0);
-            rd_bucket[1] = bucket_hash(req_data.id, 1);
-          end else begin
-            rd_req[req_loc.way] = 1'b1;
-            rd_bucket[req_loc.way] = req_loc.bucket;
-          end
+      ST_HOME_READ: begin
+        if (by_id_q || (op_q != HOST_READ)) begin
+          rd_req = '1;
+          rd_bucket = home_q;
+        end else begin
+          rd_req[loc_q.way] = 1'b1;
+          rd_bucket[loc_q.way] = loc_q.bucket;
         end
       end
       ST_FIND: begin
@@ -205,7 +208,7 @@ module sng_symbol_update
     endcase
   end
 
-  // Drive the engine copy, clearing everything during the sweep
+  // Drive the write port, clearing everything during the sweep
   always_comb begin
     for (int unsigned way = 0; way < SYM_WAYS; way++) begin
       ram_wdata[way] = wr_base;
@@ -220,22 +223,12 @@ module sng_symbol_update
     end
   end
 
-  for (genvar way = 0; way < SYM_WAYS; way++) begin : g_way
-    sng_ram_1r1w #(
-        .DEPTH(CUCKOO_BUCKETS),
-        .WIDTH(SYM_BUCKET_BITS)
-    ) u_ram (
-        .clk    (clk),
-        .rd_en  (rd_req[way]),
-        .rd_addr(rd_bucket[way]),
-        .rd_data(ram_rdata[way]),
-        .wr_en  (ram_we[way]),
-        .wr_addr(ram_addr[way]),
-        .wr_data(ram_wdata[way])
-    );
-  end
+  // Reads wait for a free cycle of the shared port. The data is valid only in the cycle after the grant, because
+  // the next lookup overwrites it, so every read state hands over to the state that uses the data.
+  assign table_rd_req = rd_req;
+  assign table_rd_addr = rd_bucket;
+  assign ram_rdata = table_rdata;
 
-  // Mirror every write into the lookup copy
   assign table_we = ram_we;
   assign table_addr = ram_addr;
   assign table_wdata = ram_wdata;
@@ -268,14 +261,17 @@ module sng_symbol_update
           if (accept) begin
             if (!req_supported) begin
               rsp_valid_q <= 1'b1;
-            end else if (req_by_id || (host.req.op != HOST_READ)) begin
-              state_q <= ST_FIND;
             end else begin
-              state_q <= ST_READ_LOC;
+              state_q <= ST_HOME_READ;
             end
             moves_q <= '0;
             cur_way_q <= 1'b0;
             cur_bucket_q <= bucket_hash(req_data.id, 0);
+          end
+        end
+        ST_HOME_READ: begin
+          if (table_grant) begin
+            state_q <= (by_id_q || (op_q != HOST_READ)) ? ST_FIND : ST_READ_LOC;
           end
         end
         ST_READ_LOC: begin
@@ -295,7 +291,9 @@ module sng_symbol_update
           end
         end
         ST_WALK_READ: begin
-          state_q <= ST_WALK_CHECK;
+          if (table_grant) begin
+            state_q <= ST_WALK_CHECK;
+          end
         end
         // The walk only reads, so a failed insert leaves the table as it was
         ST_WALK_CHECK: begin
@@ -321,9 +319,12 @@ module sng_symbol_update
           end
         end
         // Move entries from the free end of the path back to its start. Each entry is written at its new
-        // place before its old place is overwritten, so a lookup finds it throughout.
+        // place before its old place is overwritten, and a lookup reads both ways in one cycle, so every
+        // lookup finds the entry in at least one place however long the engine waits between moves.
         ST_MOVE_READ: begin
-          state_q <= ST_MOVE_WRITE;
+          if (table_grant) begin
+            state_q <= ST_MOVE_WRITE;
+          end
         end
         ST_MOVE_WRITE: begin
           image_q  <= ram_rdata[source_loc.way];
@@ -344,6 +345,7 @@ module sng_symbol_update
   always_ff @(posedge clk) begin
     if (accept) begin
       op_q <= host.req.op;
+      by_id_q <= req_by_id;
       loc_q <= req_loc;
       data_q <= req_data;
       home_q[0] <= bucket_hash(req_data.id, 0);

@@ -12,6 +12,7 @@ HOST_READ, HOST_WRITE, HOST_INSERT, HOST_DELETE = 0, 1, 2, 3
 TBL_SYMBOL = 0
 EV_SLICE_LOOKUP_MISS, EV_SLICE_INSERT_FAIL = 0, 1
 WATCHDOG_CYCLES = 5000
+FORCE_WAIT = 64
 ID_MASK = (1 << 64) - 1
 
 
@@ -95,6 +96,7 @@ class Bench:
         self.misses_expected = 0
         self.fails_seen = 0
         self.offered_cycles = 0
+        self.refused = []        # cycles in which an offered record was not taken
         self.latencies = []
         self.progress = 0
         self.stable_legs = {}
@@ -186,6 +188,8 @@ class Bench:
             if offered is not None:
                 self.offered_cycles += 1
                 take = bool(int(dut.in_ready.value))
+                if not take:
+                    self.refused.append(self.cycle)
             if int(dut.out_valid.value) and int(dut.out_ready.value):
                 give = int(dut.out_data.value)
             events = int(dut.events.value)
@@ -309,6 +313,14 @@ class Bench:
         assert int(self.dut.busy.value) == 0, "busy with nothing held"
         await RisingEdge(self.dut.clk)
 
+    def check_forced_slots(self, since):
+        """With the output never stalled, a record can wait only for a table read's forced slot."""
+        refused = [cycle for cycle in self.refused if cycle > since]
+        for earlier, later in zip(refused, refused[1:]):
+            assert later - earlier > FORCE_WAIT, \
+                f"records refused at cycles {earlier} and {later}, closer than one forced slot per {FORCE_WAIT + 1}"
+        return len(refused)
+
     def finish(self):
         assert not self.errors, "\n".join(self.errors[:10])
         assert self.misses_seen == self.misses_expected, \
@@ -426,8 +438,10 @@ async def test_hitless_updates(dut):
     dut._log.info("%d host operations over %d cycles, table holds %d, longest displacement %d, "
                   "%d inserts displaced entries, %d failed", operations, bench.cycle - start_cycle,
                   bench.model.count(), max(moves_seen), sum(m > 0 for m in moves_seen), failures)
-    dut._log.info("lookups: %d offered cycles, %d accepted", offered, accepted)
-    assert accepted == offered, "a lookup cycle was lost during host updates"
+    forced = bench.check_forced_slots(start_cycle)
+    dut._log.info("lookups: %d offered cycles, %d accepted, %d delayed by a forced table read",
+                  offered, accepted, forced)
+    assert accepted + forced == offered, "a lookup cycle was lost during host updates"
     await bench.drain()
     bench.finish()
 
@@ -642,3 +656,114 @@ async def test_reset_mid_traffic(dut):
     await bench.check_table()
     bench.finish()
     dut._log.info("table empty after reset except the new entry")
+
+
+async def keep_offering(bench, pools, stop):
+    """Keeps a record on offer every cycle, drawn from weighted pools of IDs."""
+    weights = [weight for weight, _ in pools]
+    while not stop["done"]:
+        while len(bench.queue) < 16:
+            pool = bench.rng.choices([members for _, members in pools], weights)[0]
+            if pool:
+                bench.queue.append(make_record(bench.rng, bench.rng.choice(pool)))
+        await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def test_single_copy_moves(dut):
+    """Long move chains, deletes and re-inserts on the one table copy while a record is offered every cycle."""
+    bench = await setup(dut, 91)
+    solver = bench.solver
+    base0, base1 = 0, 0
+    chains = []
+    for length in (32, 24, 17, 31):
+        ident, load, temporary = chain_records(bench, length, base0, base1)
+        base0 += length // 2 + 3
+        base1 += length // 2 + 3
+        for number, member in enumerate(load):
+            await bench.insert(member, number)
+            bench.stable_legs[member] = number
+        del bench.stable_legs[temporary]
+        await bench.delete(temporary)
+        chains.append((length, ident, [member for member in load if member != temporary]))
+    # Bystanders crowd 150 bucket pairs to about 90 percent, so churn among them makes its own move chains
+    bystanders = [solver.solve(bench.rng.randrange(200, 350), bench.rng.randrange(200, 350)) for _ in range(540)]
+    for number, member in enumerate(bystanders):
+        rsp = await bench.insert(member, 1000 + number)
+        if not rsp["error"]:
+            bench.stable_legs[member] = 1000 + number
+    bystanders = [member for member in bystanders if member in bench.stable_legs]
+    residents = [member for _, _, load in chains for member in load]
+    absent = [bench.new_id() for _ in range(100)]
+    heads = [ident for _, ident, _ in chains]
+    dut._log.info("loaded %d chain members and %d bystanders, table holds %d",
+                  len(residents), len(bystanders), bench.model.count())
+
+    # Lookups every cycle from here on, including the IDs that the commands change
+    start_cycle = bench.cycle
+    start_offered = bench.offered_cycles
+    start_accepted = bench.accepted
+    churn = []
+    stop = {"done": False}
+    feeder = cocotb.start_soon(keep_offering(
+        bench, [(6, residents), (2, bystanders), (1, absent), (2, heads), (1, churn)], stop))
+
+    for length, ident, _ in chains:
+        rsp = await bench.insert(ident, 2000 + length)
+        assert rsp["error"] == 0 and rsp["moves"] == length, f"chain {length}: {rsp}"
+        bench.stable_legs[ident] = 2000 + length
+        dut._log.info("chain of %d moved under lookups in %d cycles", length, rsp["cycles"])
+
+    # Delete chain heads and put them back under new legs
+    for length, ident, _ in chains:
+        del bench.stable_legs[ident]
+        await bench.delete(ident)
+        rsp = await bench.insert(ident, 3000 + length)
+        assert rsp["error"] == 0, f"chain {length} head re-insert: {rsp}"
+        bench.stable_legs[ident] = 3000 + length
+        dut._log.info("chain head of %d re-inserted with %d moves in %d cycles", length, rsp["moves"],
+                      rsp["cycles"])
+
+    # Mixed churn among the bystanders
+    moves_seen = []
+    for _ in range(120):
+        choice = bench.rng.random()
+        if choice < 0.45 or not churn:
+            ident = solver.solve(bench.rng.randrange(200, 350), bench.rng.randrange(200, 350))
+            if bench.model.find(ident) is not None:
+                continue
+            churn.append(ident)
+            leg = bench.rng.randrange(4096)
+            rsp = await bench.insert(ident, leg)
+            if rsp["error"]:
+                churn.remove(ident)
+            else:
+                bench.stable_legs[ident] = leg
+                moves_seen.append(rsp["moves"])
+        elif choice < 0.75:
+            ident = churn.pop(bench.rng.randrange(len(churn)))
+            del bench.stable_legs[ident]
+            await bench.delete(ident)
+        elif choice < 0.9:
+            ident = bench.rng.choice(bystanders)
+            leg = bench.rng.randrange(4096)
+            await bench.insert(ident, leg)
+            bench.stable_legs[ident] = leg
+        else:
+            await bench.delete(bench.rng.choice(absent))
+    stop["done"] = True
+    await feeder
+    cycles = bench.cycle - start_cycle
+    offered = bench.offered_cycles - start_offered
+    accepted = bench.accepted - start_accepted
+    forced = bench.check_forced_slots(start_cycle)
+    dut._log.info("churn: %d inserts placed, %d with moves, longest %d", len(moves_seen),
+                  sum(m > 0 for m in moves_seen), max(moves_seen))
+    dut._log.info("%d cycles: %d offered, %d accepted, %d delayed by a forced table read",
+                  cycles, offered, accepted, forced)
+    assert offered >= cycles - 2 * FORCE_WAIT, "the bench did not offer a record every cycle"
+    assert accepted + forced == offered, "a record was refused outside a forced slot"
+    await bench.drain()
+    await bench.check_table()
+    bench.finish()
+    dut._log.info("no false miss, no false hit, %d records delivered, table matches the model", bench.delivered)

@@ -4,30 +4,34 @@ module sng_symbol_lookup_chk
   import sng_pkg::*;
   import sng_symbol_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 init_done,
-    input logic                                 in_valid,
-    input logic                                 in_ready,
-    input logic        [              ID_W-1:0] in_id,
-    input logic        [          BUCKET_W-1:0] in_bucket0,
-    input logic        [          BUCKET_W-1:0] in_bucket1,
-    input logic                                 out_valid,
-    input logic                                 out_ready,
-    input leg_rec_t                             out_data,
-    input logic                                 host_req_valid,
-    input logic                                 host_req_ready,
-    input logic                                 host_rsp_valid,
-    input logic        [            EPOCHS-1:0] busy,
-    input logic                                 look_valid,
-    input logic        [           EPOCH_W-1:0] look_epoch,
-    input logic        [SYM_WAYS*SYM_SLOTS-1:0] look_match,
-    input sym_bucket_t [          SYM_WAYS-1:0] look_bucket,
-    input logic        [                   2:0] out_count,
-    input logic        [          SYM_WAYS-1:0] engine_read,
-    input logic        [          SYM_WAYS-1:0] engine_write,
-    input logic                                 miss_event,
-    input logic                                 fail_event
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               init_done,
+    input logic                                               in_valid,
+    input logic                                               in_ready,
+    input logic        [              ID_W-1:0]               in_id,
+    input logic        [          BUCKET_W-1:0]               in_bucket0,
+    input logic        [          BUCKET_W-1:0]               in_bucket1,
+    input logic                                               out_valid,
+    input logic                                               out_ready,
+    input leg_rec_t                                           out_data,
+    input logic                                               host_req_valid,
+    input logic                                               host_req_ready,
+    input logic                                               host_rsp_valid,
+    input logic        [            EPOCHS-1:0]               busy,
+    input logic                                               look_valid,
+    input logic        [           EPOCH_W-1:0]               look_epoch,
+    input logic        [SYM_WAYS*SYM_SLOTS-1:0]               look_match,
+    input sym_bucket_t [          SYM_WAYS-1:0]               look_bucket,
+    input logic        [                   2:0]               out_count,
+    input logic                                               lookup_room,
+    input logic        [          SYM_WAYS-1:0]               engine_request,
+    input logic        [          SYM_WAYS-1:0][BUCKET_W-1:0] engine_addr,
+    input logic                                               engine_grant,
+    input logic        [                   6:0]               engine_wait,
+    input logic        [          SYM_WAYS-1:0]               engine_write,
+    input logic                                               miss_event,
+    input logic                                               fail_event
 );
 
   logic host_pending_q;
@@ -95,9 +99,33 @@ module sng_symbol_lookup_chk
   a_fail_with_rsp :
   assert property (fail_event |-> host_rsp_valid);
 
-  // The engine copy never reads and writes one way together
+  // The engine never reads and writes one way together
   a_engine_port :
-  assert property ((engine_read & engine_write) == '0);
+  assert property ((engine_request & engine_write) == '0);
+
+  // Engine reads take only cycles that no lookup reads in
+  a_grant_alone :
+  assert property (engine_grant |-> !(in_valid && in_ready));
+  a_grant_asked :
+  assert property (engine_grant |-> (engine_request != '0));
+  a_idle_granted :
+  assert property ((engine_request != '0) && !(in_valid && in_ready) |-> engine_grant);
+
+  // A waiting read holds its request and gets the port within 64 cycles
+  a_request_held :
+  assert property ((engine_request != '0) && !engine_grant |=> $stable(
+      engine_request
+  ) && $stable(
+      engine_addr
+  ));
+  a_wait_bound :
+  assert property (engine_wait <= 7'd64);
+  a_forced_slot :
+  assert property ((engine_request != '0) && (engine_wait == 7'd64) |-> engine_grant);
+
+  // The input closes only for a full queue, the sweep or a forced slot
+  a_refuse_forced :
+  assert property (lookup_room && !in_ready |-> engine_wait == 7'd64);
 
   // Misses follow a lookup
   a_miss_after_lookup :
@@ -126,8 +154,12 @@ bind sng_symbol_lookup sng_symbol_lookup_chk u_chk (
     .look_match    (look_match),
     .look_bucket   (look_bucket),
     .out_count     (out_count_q),
-    .engine_read   (u_update.rd_req),
-    .engine_write  (u_update.ram_we),
+    .lookup_room   (lookup_room),
+    .engine_request(table_rd_req),
+    .engine_addr   (table_rd_addr),
+    .engine_grant  (table_grant),
+    .engine_wait   (table_wait_q),
+    .engine_write  (table_we),
     .miss_event    (events[EV_SLICE_LOOKUP_MISS]),
     .fail_event    (events[EV_SLICE_INSERT_FAIL])
 );
