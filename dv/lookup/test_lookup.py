@@ -767,3 +767,47 @@ async def test_single_copy_moves(dut):
     await bench.check_table()
     bench.finish()
     dut._log.info("no false miss, no false hit, %d records delivered, table matches the model", bench.delivered)
+
+
+@cocotb.test()
+async def test_command_timing(dut):
+    """Answer times of table commands with no lookups and with a record offered every cycle."""
+    bench = await setup(dut, 101)
+    ident, load, temporary = chain_records(bench, 9, 0, 0)
+    for number, member in enumerate(load):
+        await bench.insert(member, number)
+        bench.stable_legs[member] = number
+    del bench.stable_legs[temporary]
+    await bench.delete(temporary)
+    rsp = await bench.insert(ident, 500)
+    assert rsp["moves"] == 9 and rsp["cycles"] == 4 * 9 + 4, f"idle insert of 9 moves: {rsp}"
+    bench.stable_legs[ident] = 500
+    lone = bench.new_id()
+    rsp = await bench.insert(lone, 7)
+    assert rsp["moves"] == 0 and rsp["cycles"] == 3, f"idle insert: {rsp}"
+    rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=lone)
+    assert rsp["cycles"] == 3, f"idle search: {rsp}"
+    rsp = await bench.delete(lone)
+    assert rsp["cycles"] == 3, f"idle delete: {rsp}"
+    dut._log.info("idle answer times: 3 cycles for one read, %d for an insert of 9 moves", 4 * 9 + 4)
+
+    stop = {"done": False}
+    feeder = cocotb.start_soon(keep_offering(bench, [(1, load)], stop))
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    rsp = await bench.insert(lone, 8)
+    assert rsp["cycles"] == FORCE_WAIT + 3, f"insert under lookups: {rsp}"
+    rsp = await bench.delete(lone)
+    assert rsp["cycles"] == FORCE_WAIT + 3, f"delete under lookups: {rsp}"
+    del bench.stable_legs[ident]
+    await bench.delete(ident)
+    rsp = await bench.insert(ident, 501)
+    assert rsp["moves"] == 0 and rsp["cycles"] == FORCE_WAIT + 3, f"re-insert under lookups: {rsp}"
+    bench.stable_legs[ident] = 501
+    stop["done"] = True
+    await feeder
+    forced = bench.check_forced_slots(0)
+    dut._log.info("under a record every cycle each command read waited %d cycles, %d forced slots",
+                  FORCE_WAIT, forced)
+    await bench.drain()
+    bench.finish()
