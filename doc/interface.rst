@@ -497,8 +497,13 @@ Symbol lookup
 
 Each slice maps a 64-bit instrument ID to its local leg index through a two-way cuckoo hash table. Way ``w`` (0 or 1)
 looks in bucket ``bucket_hash(id, w)``, and each bucket has two slots, so an ID can sit in one of four places. A record
-whose ID is in neither bucket is dropped (``LOOKUP_MISS``). Symbol table commands never delay a lookup and never make
-the lookup of another ID miss, and an inserted ID hits from the cycle its command completes.
+whose ID is in neither bucket is dropped (``LOOKUP_MISS``). Symbol table commands never make the lookup of another
+ID miss, and an inserted ID hits from the cycle its command completes.
+
+The table holds one copy of each way, and a lookup reads both ways in the same cycle. Symbol table commands read the
+table in cycles in which the slice takes no record. A command read that has waited 64 cycles takes the next cycle
+anyway, and the slice then refuses a record for that cycle, so a table command can delay a lookup by one cycle in
+every 65. Writes have a port of their own and never delay a lookup.
 
 An insert takes the first free place of its two buckets in the order way 0 slot 0, way 0 slot 1, way 1 slot 0, way 1
 slot 1. If all four are held, it searches a path of resident IDs to move, starting in its way 0 bucket. At step ``k``
@@ -511,8 +516,29 @@ The search fails when both slots of a bucket are already on the path, or when th
 has no free slot. A failed insert changes nothing, ends with ``ERROR``, counts ``INSERT_FAIL`` and sets the
 insert-failure interrupt. Five IDs that share both buckets can never all be held, so the fifth insert fails.
 
-An insert that moves ``n`` IDs (1 to 32) answers ``4n + 3`` cycles after the slice takes the command, so 7 to 131
-cycles. A failed insert answers within 66 cycles.
+.. list-table:: Answer time of a table command, in cycles after the slice takes it
+   :header-rows: 1
+   :widths: 40 14 16 30
+
+   * - Command
+     - Table reads
+     - No lookups
+     - A lookup every cycle
+   * - read, search, delete, insert without moves
+     - 1
+     - 3
+     - 67
+   * - insert that moves ``n`` IDs (1 to 32)
+     - ``2n + 1``
+     - ``4n + 4``
+     - ``132n + 68``
+   * - failed insert
+     - at most 33
+     - at most 67
+     - at most 2,179
+
+Each table read can wait up to 64 cycles, so the answer time lies between the two columns. Note that an insert of 31
+or 32 moves under a lookup in every cycle takes longer than the 4,096-cycle table command timeout.
 
 Leg state
 ~~~~~~~~~
