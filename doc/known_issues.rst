@@ -30,8 +30,9 @@ Open design points
 - A large basket under steady traffic may never finish a scrub or a weight swap, because any update to the basket
   during its recompute forces a retry (design review S6). During a swap the basket stays marked rebuilding and
   cannot trigger.
-- The symbol lookup keeps two copies of each cuckoo way so that host updates never delay a lookup. This doubles the
-  lookup memory.
+- Symbol table commands share the read port of the one table copy with lookups. Under a lookup in every cycle each
+  command read waits 64 cycles, so an insert of 31 or 32 moves answers after 4,160 or 4,292 cycles, past the
+  4,096-cycle table command timeout, and the host sees ``TIMEOUT`` for a command that the slice still completes.
 - Inputs of the crossbar held back by one blocked bank can fill the shared pool up to their caps, after which the
   other inputs run on their reserved entries alone (0.505 of the full rate in the crossbar bench's half-on-one-bank
   pattern).
