@@ -4,6 +4,7 @@ module sng_fifo #(
     parameter  int unsigned WIDTH      = 64,
     parameter  int unsigned DEPTH      = 4,
     parameter  bit          RAM_BACKED = 1'b0,
+    parameter  int unsigned CAPACITY   = RAM_BACKED ? DEPTH + 2 : DEPTH,
     localparam int unsigned ADDR_W     = $clog2(DEPTH),
     localparam int unsigned COUNT_W    = $clog2(DEPTH + 3)
 ) (
@@ -20,8 +21,8 @@ module sng_fifo #(
 
   logic pop;
 
-  if (DEPTH < 2) begin : g_depth_check
-    $error("DEPTH must be at least 2");
+  if ((DEPTH < 2) || (CAPACITY < 1) || (CAPACITY > (RAM_BACKED ? DEPTH + 2 : DEPTH))) begin : g_size_check
+    $error("DEPTH must be at least 2, and CAPACITY from 1 to what the storage holds");
   end
 
   assign pop = out_valid && out_ready;
@@ -46,11 +47,12 @@ module sng_fifo #(
     logic                          arrive;
     logic [  WIDTH-1:0]            arrival;
 
-    // The RAM is full first, because the output pair drains into the consumer
-    assign full = (ram_count_q == COUNT_W'(DEPTH));
+    // The output pair holds two entries beyond the RAM, but a read in flight can leave it one short while the
+    // RAM is already full
+    assign count = ram_count_q + COUNT_W'(inflight_q) + COUNT_W'(stage_valid_q[0]) + COUNT_W'(stage_valid_q[1]);
+    assign full = (ram_count_q == COUNT_W'(DEPTH)) || (count == COUNT_W'(CAPACITY));
     assign out_valid = stage_valid_q[0];
     assign out_data = stage_q[0];
-    assign count = ram_count_q + COUNT_W'(inflight_q) + COUNT_W'(stage_valid_q[0]) + COUNT_W'(stage_valid_q[1]);
 
     // Entries left in the output pair after this cycle's pop
     assign kept = 2'(stage_valid_q[0]) + 2'(stage_valid_q[1]) - 2'(pop);
@@ -124,7 +126,7 @@ module sng_fifo #(
     logic [ ADDR_W-1:0] rd_ptr_q;
     logic [COUNT_W-1:0] count_q;
 
-    assign full = (count_q == COUNT_W'(DEPTH));
+    assign full = (count_q == COUNT_W'(CAPACITY));
     assign out_valid = (count_q != '0);
     assign out_data = mem_q[rd_ptr_q];
     assign count = count_q;

@@ -4,13 +4,13 @@ module sng_fifo_harness (
     input logic clk,
     input logic rst_n,
 
-    input  logic [3:0]       push,
-    input  logic [3:0][15:0] push_data,
-    output logic [3:0]       full,
-    output logic [3:0]       out_valid,
-    output logic [3:0][15:0] out_data,
-    input  logic [3:0]       out_ready,
-    output logic [3:0][ 3:0] count
+    input  logic [4:0]       push,
+    input  logic [4:0][15:0] push_data,
+    output logic [4:0]       full,
+    output logic [4:0]       out_valid,
+    output logic [4:0][15:0] out_data,
+    input  logic [4:0]       out_ready,
+    output logic [4:0][ 3:0] count
 );
 
   // RAM-backed, as a power of two and not
@@ -77,6 +77,24 @@ module sng_fifo_harness (
       .out_data (out_data[3]),
       .out_ready(out_ready[3]),
       .count    (count[3])
+  );
+
+  // RAM-backed, capped at its RAM depth
+  sng_fifo #(
+      .WIDTH     (16),
+      .DEPTH     (8),
+      .RAM_BACKED(1'b1),
+      .CAPACITY  (8)
+  ) u_ram_capped (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push[4]),
+      .push_data(push_data[4]),
+      .full     (full[4]),
+      .out_valid(out_valid[4]),
+      .out_data (out_data[4]),
+      .out_ready(out_ready[4]),
+      .count    (count[4])
   );
 
 endmodule

@@ -7,8 +7,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-# Instances of the harness: name, storage depth, entries held when full
-FIFOS = [("RAM, depth 8", 8, 10), ("RAM, depth 6", 6, 8), ("flops, depth 7", 7, 7), ("flops, depth 8", 8, 8)]
+# Instances of the harness: name, storage depth, entries held when full, RAM-backed
+FIFOS = [("RAM, depth 8", 8, 10, True), ("RAM, depth 6", 6, 8, True), ("flops, depth 7", 7, 7, False),
+         ("flops, depth 8", 8, 8, False), ("RAM, depth 8, capped at 8", 8, 8, True)]
 LANES = len(FIFOS)
 
 
@@ -50,15 +51,14 @@ class Bench:
             data = str(dut.out_data.value)
             count = int(dut.count.value)
             pushes, words, readies = 0, 0, 0
-            for lane, (name, depth, capacity) in enumerate(FIFOS):
+            for lane, (name, depth, capacity, ram) in enumerate(FIFOS):
                 model = self.models[lane]
-                ram = capacity > depth
                 held = field(count, lane, 4)
                 assert held == len(model), f"{name}: count {held}, model holds {len(model)}"
                 if len(model) == capacity:
                     assert (full >> lane) & 1, f"{name}: not full at {len(model)}"
                 if (full >> lane) & 1:
-                    assert len(model) >= depth, f"{name}: full at {len(model)}"
+                    assert len(model) >= min(depth, capacity), f"{name}: full at {len(model)}"
                 if (valid >> lane) & 1 or not model:
                     assert (valid >> lane) & 1 == (len(model) > 0), f"{name}: valid with nothing held"
                     self.gap[lane] = False
@@ -90,7 +90,7 @@ class Bench:
             dut.out_ready.value = readies
 
     def report(self, phase):
-        for lane, (name, _, capacity) in enumerate(FIFOS):
+        for lane, (name, _, capacity, _) in enumerate(FIFOS):
             self.dut._log.info("%s, %s: %d pushed, %d popped, peak %d of %d, %d one-cycle output gaps so far", phase, name,
                                self.pushed[lane], self.popped[lane], self.peak[lane], capacity, self.bubbles[lane])
 
@@ -101,7 +101,7 @@ async def test_fill_and_drain(dut):
     bench = Bench(dut, 1)
     await bench.start()
     await bench.run(30, push_chance=1.0, pop_chance=0.0)
-    for lane, (name, _, capacity) in enumerate(FIFOS):
+    for lane, (name, _, capacity, _) in enumerate(FIFOS):
         assert len(bench.models[lane]) == capacity, f"{name} took {len(bench.models[lane])} of {capacity}"
     bench.report("filled")
     await bench.run(30, push_chance=0.0, pop_chance=1.0)
@@ -127,7 +127,7 @@ async def test_streaming(dut):
     bench = Bench(dut, 3)
     await bench.start()
     await bench.run(200, push_chance=1.0, pop_chance=1.0)
-    for lane, (name, _, _) in enumerate(FIFOS):
+    for lane, (name, _, _, _) in enumerate(FIFOS):
         assert bench.peak[lane] <= 2, f"{name} built up {bench.peak[lane]} entries while streaming"
         assert bench.popped[lane] >= 195, f"{name} passed only {bench.popped[lane]} words"
     bench.report("streaming")

@@ -4,6 +4,7 @@ module sng_fifo_chk #(
     parameter  int unsigned WIDTH      = 64,
     parameter  int unsigned DEPTH      = 4,
     parameter  bit          RAM_BACKED = 1'b0,
+    parameter  int unsigned CAPACITY   = DEPTH,
     localparam int unsigned COUNT_W    = $clog2(DEPTH + 3)
 ) (
     input logic               clk,
@@ -17,7 +18,7 @@ module sng_fifo_chk #(
     input logic [COUNT_W-1:0] count
 );
 
-  localparam int unsigned CAPACITY = RAM_BACKED ? DEPTH + 2 : DEPTH;
+  localparam int unsigned FULL_AT_LEAST = (CAPACITY < DEPTH) ? CAPACITY : DEPTH;
 
   logic pop;
 
@@ -43,7 +44,7 @@ module sng_fifo_chk #(
   a_valid_held :
   assert property (out_valid |-> count != '0);
   a_full_held :
-  assert property (full |-> count >= COUNT_W'(DEPTH));
+  assert property (full |-> count >= COUNT_W'(FULL_AT_LEAST));
 
   // A RAM read in flight can leave the output empty for one cycle, flops never do
   if (RAM_BACKED) begin : g_ram
@@ -73,7 +74,8 @@ endmodule
 bind sng_fifo sng_fifo_chk #(
     .WIDTH     (WIDTH),
     .DEPTH     (DEPTH),
-    .RAM_BACKED(RAM_BACKED)
+    .RAM_BACKED(RAM_BACKED),
+    .CAPACITY  (CAPACITY)
 ) u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
