@@ -28,6 +28,7 @@ module sng_ingress_parser
   localparam int unsigned IP_SUM_W = 21;
   localparam int unsigned UDP_SUM_W = 32;
   localparam int unsigned LANE_REC_W = $bits(lane_rec_t);
+  localparam int unsigned FIFO_COUNT_W = $clog2(LANE_FIFO_DEPTH + 3);
   localparam logic [POS_W-1:0] POS_LIMIT = {{(POS_W - 4) {1'b1}}, 4'b0000};
 
   // Input stage
@@ -90,6 +91,10 @@ module sng_ingress_parser
   logic                                push;
   logic           [       FRAME_W-1:0] push_frame;
   lane_rec_t                           push_rec;
+  // The parser needs only the queue's full flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [  FIFO_COUNT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                fifo_full;
   logic                                fifo_valid;
   logic           [    LANE_REC_W-1:0] fifo_data;
@@ -345,9 +350,13 @@ module sng_ingress_parser
     push_rec.bucket1     = rec_bucket1;
   end
 
-  sng_lane_fifo #(
-      .WIDTH(LANE_REC_W),
-      .DEPTH(LANE_FIFO_DEPTH)
+  // Cap the queue at LANE_FIFO_DEPTH records, output pair included, so that overflow kills start at exactly that
+  // count
+  sng_fifo #(
+      .WIDTH     (LANE_REC_W),
+      .DEPTH     (LANE_FIFO_DEPTH),
+      .RAM_BACKED(1'b1),
+      .CAPACITY  (LANE_FIFO_DEPTH)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -356,7 +365,8 @@ module sng_ingress_parser
       .full     (fifo_full),
       .out_valid(fifo_valid),
       .out_data (fifo_data),
-      .out_ready(rec_out.ready)
+      .out_ready(rec_out.ready),
+      .count    (fifo_count)
   );
 
   assign rec_out.valid = fifo_valid;
