@@ -290,22 +290,51 @@ module sng_resolver_lane
   assign blocked_sides         = (s3_valid && advance && blocked) ? would_fire : 2'b00;
   assign queue_full            = full;
 
-  trig_entry_t head;
-  logic        queue_head_valid;
+  trig_entry_t                                   queue_head;
+  trig_entry_t                                   head;
+  logic                                          queue_head_valid;
+  logic                                          pop_side;
+  logic                                          pop_entry;
+  logic                                          buy_sent_q;
+  // The lane needs only the queue's full flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(TRIG_FIFO_DEPTH + 3)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  sng_trigger_queue #(
-      .DEPTH(TRIG_FIFO_DEPTH)
+  assign pop_side  = head_take && head.buy && head.sell;
+  assign pop_entry = head_take && !(head.buy && head.sell);
+
+  sng_fifo #(
+      .WIDTH     (TRIG_ENTRY_W),
+      .DEPTH     (TRIG_FIFO_DEPTH),
+      .RAM_BACKED(1'b1)
   ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (push),
-      .push_entry(push_entry),
-      .full      (full),
-      .head_valid(queue_head_valid),
-      .head      (head),
-      .pop_side  (head_take && head.buy && head.sell),
-      .pop_entry (head_take && !(head.buy && head.sell))
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_entry),
+      .full     (full),
+      .out_valid(queue_head_valid),
+      .out_data (queue_head),
+      .out_ready(pop_entry),
+      .count    (queue_count)
   );
+
+  // Send the buy side of a two-sided entry first, then clear it at the head so the sell side follows
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buy_sent_q <= 1'b0;
+    end else if (pop_entry) begin
+      buy_sent_q <= 1'b0;
+    end else if (pop_side) begin
+      buy_sent_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    head     = queue_head;
+    head.buy = queue_head.buy && !buy_sent_q;
+  end
 
   // Buy goes first when both sides fired
   assign head_valid        = queue_head_valid;
