@@ -11,13 +11,13 @@ rtl/sng_fix_if.sv
 rtl/sng_table_note_if.sv
 rtl/sng_ram_1rw.sv
 rtl/sng_ram_1r1w.sv
+rtl/sng_fifo.sv
 rtl/sng_frame_ctl_pkg.sv
 rtl/sng_track_if.sv
 rtl/sng_ingress_parser_pkg.sv
 rtl/sng_csum_acc.sv
 rtl/sng_parser_header.sv
 rtl/sng_parser_extract.sv
-rtl/sng_lane_fifo.sv
 rtl/sng_ingress_parser.sv
 rtl/sng_venue_pipe.sv
 rtl/sng_slice_switch.sv
@@ -45,7 +45,6 @@ rtl/sng_accum_update.sv
 rtl/sng_accum_bank.sv
 rtl/sng_resolver_pkg.sv
 rtl/sng_resolver_margin.sv
-rtl/sng_trigger_queue.sv
 rtl/sng_resolver_lane.sv
 rtl/sng_trigger_merge.sv
 rtl/sng_resolver.sv
