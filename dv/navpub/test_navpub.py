@@ -10,22 +10,21 @@ BANKS = 8
 ROWS = 128
 BASKETS = BANKS * ROWS
 ACC_MASK = (1 << 80) - 1
-BG_READ, BG_READ_UNTOUCH, BG_INIT, BG_SET_REBUILD = 0, 1, 2, 3
-REQ_W = 90
-RSP_W = 634
+BG_READ, BG_INIT = 0, 1
+REQ_W = 89
+RSP_W = 633
 REGS, SCRUB, NAV = 0, 1, 2
-CLIENT_OP = {REGS: BG_INIT, SCRUB: BG_READ_UNTOUCH, NAV: BG_READ}
-OP_CLIENT = {op: client for client, op in CLIENT_OP.items()}
+CLIENT_OP = {REGS: BG_INIT, SCRUB: BG_READ, NAV: BG_READ}
 CLIENT_NAME = {REGS: "register block", SCRUB: "scrubber", NAV: "publisher"}
 WATCHDOG_CYCLES = 2000
 
 ROW_FIELDS = [("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
               ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
               ("coverage", 48), ("bad_critical", 16), ("slot_count", 48),
-              ("slot_mask", 8), ("touched", 1), ("rebuilding", 1)]
+              ("slot_mask", 8), ("rebuilding", 1)]
 NAV_FIELDS = [("reserved_basket", 6), ("basket", 10), ("flags", 16), ("coverage", 48), ("reserved", 16),
               ("nav_bid", 80), ("nav_ask", 80)]
-REQ_FIELDS = [("op", 2), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
+REQ_FIELDS = [("op", 1), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
 
 
 def pack(fields, values):
@@ -166,8 +165,9 @@ class Bench:
             for bank in range(BANKS):
                 held = self.holding[bank][client]
                 if held is None and not self.in_reset and self.rng.random() < self.client_rate:
+                    # Scrubber reads carry a nonzero cash word, which tells them from the publisher's reads
                     held = {"op": CLIENT_OP[client], "row": self.rng.randrange(ROWS),
-                            "cash": self.rng.getrandbits(64)}
+                            "cash": self.rng.getrandbits(64) | 1}
                     self.holding[bank][client] = held
                 if held is not None:
                     valid |= 1 << bank
@@ -207,8 +207,11 @@ class Bench:
                     self.error(f"bank {bank}: request withdrawn before it was taken")
                 continue
             request = unpack(REQ_FIELDS, requests >> (bank * REQ_W))
-            client = OP_CLIENT.get(request["op"])
-            if client is None:
+            if request["op"] == BG_INIT:
+                client = REGS
+            elif request["op"] == BG_READ:
+                client = SCRUB if request["cash"] else NAV
+            else:
                 self.error(f"bank {bank}: unexpected op {request['op']}")
                 continue
             # Check the round-robin choice when a request is first shown
