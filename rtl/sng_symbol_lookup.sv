@@ -15,46 +15,46 @@ module sng_symbol_lookup
 );
 
   localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned OUT_PTR_W = 2;
   localparam int unsigned OUT_CNT_W = 3;
   localparam int unsigned SLOT_PLACES = SYM_WAYS * SYM_SLOTS;
   localparam int unsigned FORCE_WAIT = 64;
   localparam int unsigned WAIT_W = 7;
 
   // Lookup pipeline
-  logic                                        accept;
-  logic                                        look_valid_q;
-  rec_body_t                                   look_body_q;
-  logic        [     VENUES-1:0]               look_venue_q;
-  logic        [GAP_EPOCH_W-1:0]               look_gap_q;
-  order_t                                      look_order_q;
-  sym_bucket_t [   SYM_WAYS-1:0]               look_bucket;
-  logic        [SLOT_PLACES-1:0]               look_match;
-  logic                                        look_hit;
-  logic        [      LEG_W-1:0]               look_leg;
-  leg_rec_t                                    look_out;
+  logic                                         accept;
+  logic                                         look_valid_q;
+  rec_body_t                                    look_body_q;
+  logic        [     VENUES-1:0]                look_venue_q;
+  logic        [GAP_EPOCH_W-1:0]                look_gap_q;
+  order_t                                       look_order_q;
+  sym_bucket_t [   SYM_WAYS-1:0]                look_bucket;
+  logic        [SLOT_PLACES-1:0]                look_match;
+  logic                                         look_hit;
+  logic        [      LEG_W-1:0]                look_leg;
+  leg_rec_t                                     look_out;
 
   // Output queue
-  leg_rec_t    [  OUT_DEPTH-1:0]               out_rec_q;
-  logic        [  OUT_DEPTH-1:0]               out_valid_q;
-  logic        [  OUT_PTR_W-1:0]               out_wr_q;
-  logic        [  OUT_PTR_W-1:0]               out_rd_q;
-  logic        [  OUT_CNT_W-1:0]               out_count_q;
-  logic                                        push;
-  logic                                        pop;
+  logic        [  OUT_CNT_W-1:0]                out_count;
+  // Records are admitted by the queue's count, so its full flag is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         out_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [     EPOCHS-1:0][OUT_CNT_W-1:0] out_held_q;
+  logic                                         push;
+  logic                                         pop;
 
   // Table port of the update engine
-  logic        [   SYM_WAYS-1:0]               table_rd_req;
-  logic        [   SYM_WAYS-1:0][BUCKET_W-1:0] table_rd_addr;
-  logic                                        table_grant;
-  logic        [     WAIT_W-1:0]               table_wait_q;
-  logic                                        table_force;
-  logic                                        lookup_room;
-  logic        [   SYM_WAYS-1:0]               table_we;
-  logic        [   SYM_WAYS-1:0][BUCKET_W-1:0] table_addr;
-  sym_bucket_t [   SYM_WAYS-1:0]               table_wdata;
-  logic                                        insert_fail;
-  logic                                        miss_q;
+  logic        [   SYM_WAYS-1:0]                table_rd_req;
+  logic        [   SYM_WAYS-1:0][ BUCKET_W-1:0] table_rd_addr;
+  logic                                         table_grant;
+  logic        [     WAIT_W-1:0]                table_wait_q;
+  logic                                         table_force;
+  logic                                         lookup_room;
+  logic        [   SYM_WAYS-1:0]                table_we;
+  logic        [   SYM_WAYS-1:0][ BUCKET_W-1:0] table_addr;
+  sym_bucket_t [   SYM_WAYS-1:0]                table_wdata;
+  logic                                         insert_fail;
+  logic                                         miss_q;
 
   sng_symbol_update u_update (
       .clk          (clk),
@@ -72,7 +72,7 @@ module sng_symbol_lookup
   );
 
   // Share the read port, lookups first
-  assign lookup_room = init_done && ((out_count_q + OUT_CNT_W'(look_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
+  assign lookup_room = init_done && ((out_count + OUT_CNT_W'(look_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
   assign table_force = (table_wait_q == WAIT_W'(FORCE_WAIT));
   assign rec_in.ready = lookup_room && !table_force;
   assign accept = rec_in.valid && rec_in.ready;
@@ -149,44 +149,39 @@ module sng_symbol_lookup
   assign pop = rec_out.valid && rec_out.ready;
 
   // Queue the hits
+  sng_fifo #(
+      .WIDTH     ($bits(leg_rec_t)),
+      .DEPTH     (OUT_DEPTH),
+      .RAM_BACKED(1'b0)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(look_out),
+      .full     (out_full),
+      .out_valid(rec_out.valid),
+      .out_data (rec_out.data),
+      .out_ready(rec_out.ready),
+      .count    (out_count)
+  );
+
+  // Count queued records by epoch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_q <= '0;
-      out_wr_q <= '0;
-      out_rd_q <= '0;
-      out_count_q <= '0;
+      out_held_q <= '0;
     end else begin
-      if (push) begin
-        out_valid_q[out_wr_q] <= 1'b1;
-        out_wr_q <= out_wr_q + 1'b1;
+      for (int unsigned epoch = 0; epoch < EPOCHS; epoch++) begin
+        out_held_q[epoch] <= out_held_q[epoch]
+                           + OUT_CNT_W'(push && (look_order_q.epoch == EPOCH_W'(epoch)))
+                           - OUT_CNT_W'(pop && (rec_out.data.order.epoch == EPOCH_W'(epoch)));
       end
-      if (pop) begin
-        out_valid_q[out_rd_q] <= 1'b0;
-        out_rd_q <= out_rd_q + 1'b1;
-      end
-      out_count_q <= out_count_q + OUT_CNT_W'(push) - OUT_CNT_W'(pop);
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      out_rec_q[out_wr_q] <= look_out;
-    end
-  end
-
-  assign rec_out.valid = out_valid_q[out_rd_q];
-  assign rec_out.data  = out_rec_q[out_rd_q];
 
   // Report held records by epoch
   always_comb begin
-    drain.busy = '0;
-    if (look_valid_q) begin
-      drain.busy[look_order_q.epoch] = 1'b1;
-    end
-    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
-      if (out_valid_q[entry]) begin
-        drain.busy[out_rec_q[entry].order.epoch] = 1'b1;
-      end
+    for (int unsigned epoch = 0; epoch < EPOCHS; epoch++) begin
+      drain.busy[epoch] = (out_held_q[epoch] != '0) || (look_valid_q && (look_order_q.epoch == EPOCH_W'(epoch)));
     end
   end
 

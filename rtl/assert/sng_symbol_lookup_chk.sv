@@ -153,7 +153,7 @@ bind sng_symbol_lookup sng_symbol_lookup_chk u_chk (
     .look_epoch    (look_order_q.epoch),
     .look_match    (look_match),
     .look_bucket   (look_bucket),
-    .out_count     (out_count_q),
+    .out_count     (out_count),
     .lookup_room   (lookup_room),
     .engine_request(table_rd_req),
     .engine_addr   (table_rd_addr),
