@@ -19,7 +19,11 @@ module sng_fifo #(
     output logic [COUNT_W-1:0] count
 );
 
-  logic pop;
+  logic               pop;
+  // Entries counted where they sit, for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] stored;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if ((DEPTH < 2) || (CAPACITY < 1) || (CAPACITY > (RAM_BACKED ? DEPTH + 2 : DEPTH))) begin : g_size_check
     $error("DEPTH must be at least 2, and CAPACITY from 1 to what the storage holds");
@@ -33,6 +37,7 @@ module sng_fifo #(
   endfunction
 
   if (RAM_BACKED) begin : g_ram
+    logic [COUNT_W-1:0]            count_q;
     logic [COUNT_W-1:0]            ram_count_q;
     logic [ ADDR_W-1:0]            wr_ptr_q;
     logic [ ADDR_W-1:0]            rd_ptr_q;
@@ -48,9 +53,10 @@ module sng_fifo #(
     logic [  WIDTH-1:0]            arrival;
 
     // The output pair holds two entries beyond the RAM, but a read in flight can leave it one short while the
-    // RAM is already full
-    assign count = ram_count_q + COUNT_W'(inflight_q) + COUNT_W'(stage_valid_q[0]) + COUNT_W'(stage_valid_q[1]);
-    assign full = (ram_count_q == COUNT_W'(DEPTH)) || (count == COUNT_W'(CAPACITY));
+    // RAM is already full, so a capacity past DEPTH also needs the RAM's own count
+    assign count = count_q;
+    assign stored = ram_count_q + COUNT_W'(inflight_q) + COUNT_W'(stage_valid_q[0]) + COUNT_W'(stage_valid_q[1]);
+    assign full = ((CAPACITY > DEPTH) && (ram_count_q == COUNT_W'(DEPTH))) || (count_q == COUNT_W'(CAPACITY));
     assign out_valid = stage_valid_q[0];
     assign out_data = stage_q[0];
 
@@ -79,11 +85,13 @@ module sng_fifo #(
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        count_q     <= '0;
         ram_count_q <= '0;
         wr_ptr_q    <= '0;
         rd_ptr_q    <= '0;
         inflight_q  <= 1'b0;
       end else begin
+        count_q     <= count_q + COUNT_W'(push) - COUNT_W'(pop);
         ram_count_q <= ram_count_q + COUNT_W'(ram_write) - COUNT_W'(ram_read);
         if (ram_write) begin
           wr_ptr_q <= next_ptr(wr_ptr_q);
@@ -130,6 +138,7 @@ module sng_fifo #(
     assign out_valid = (count_q != '0);
     assign out_data = mem_q[rd_ptr_q];
     assign count = count_q;
+    assign stored = count_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

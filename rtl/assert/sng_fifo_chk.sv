@@ -15,7 +15,8 @@ module sng_fifo_chk #(
     input logic               out_valid,
     input logic [  WIDTH-1:0] out_data,
     input logic               out_ready,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic [COUNT_W-1:0] stored
 );
 
   localparam int unsigned FULL_AT_LEAST = (CAPACITY < DEPTH) ? CAPACITY : DEPTH;
@@ -39,6 +40,8 @@ module sng_fifo_chk #(
   assert property (count <= COUNT_W'(CAPACITY));
   a_full_at_capacity :
   assert property (count == COUNT_W'(CAPACITY) |-> full);
+  a_count_stored :
+  assert property (count == stored);
 
   // Output shows only what is held, so a pop never underflows
   a_valid_held :
@@ -85,5 +88,6 @@ bind sng_fifo sng_fifo_chk #(
     .out_valid(out_valid),
     .out_data (out_data),
     .out_ready(out_ready),
-    .count    (count)
+    .count    (count),
+    .stored   (stored)
 );
