@@ -150,9 +150,9 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - Area (um2)
      - Worst path
    * - ``sng_ingress_parser``
-     - 5.8
-     - 6,250
-     - 1,842
+     - 11.5
+     - 6,284
+     - 1,843
      - ``s1_start_q`` to the UDP word enables ``u_header.udp_words``
    * - ``sng_symbol_lookup``
      - 625.3
