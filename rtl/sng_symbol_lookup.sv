@@ -50,6 +50,8 @@ module sng_symbol_lookup
   logic        [     WAIT_W-1:0]                table_wait_q;
   logic                                         table_force;
   logic                                         lookup_room;
+  logic        [   SYM_WAYS-1:0]                read_en;
+  logic        [   SYM_WAYS-1:0][ BUCKET_W-1:0] read_addr;
   logic        [   SYM_WAYS-1:0]                table_we;
   logic        [   SYM_WAYS-1:0][ BUCKET_W-1:0] table_addr;
   sym_bucket_t [   SYM_WAYS-1:0]                table_wdata;
@@ -90,16 +92,26 @@ module sng_symbol_lookup
     end
   end
 
+  // Steer each way's read port
+  always_comb begin
+    read_en   = accept ? '1 : (table_grant ? table_rd_req : '0);
+    read_addr = table_rd_addr;
+    if (accept) begin
+      read_addr[0] = rec_in.data.bucket0;
+      read_addr[1] = rec_in.data.bucket1;
+    end
+  end
+
   for (genvar way = 0; way < SYM_WAYS; way++) begin : g_way
     sng_ram_1r1w #(
         .DEPTH(CUCKOO_BUCKETS),
         .WIDTH(SYM_BUCKET_BITS)
     ) u_ram (
-        .clk(clk),
-        .rd_en(accept || (table_grant && table_rd_req[way])),
-        .rd_addr(accept ? (way == 0 ? rec_in.data.bucket0 : rec_in.data.bucket1) : table_rd_addr[way]),
+        .clk    (clk),
+        .rd_en  (read_en[way]),
+        .rd_addr(read_addr[way]),
         .rd_data(look_bucket[way]),
-        .wr_en(table_we[way]),
+        .wr_en  (table_we[way]),
         .wr_addr(table_addr[way]),
         .wr_data(table_wdata[way])
     );
