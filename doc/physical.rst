@@ -213,10 +213,10 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - Router DRC violations
      - Equivalence
    * - ``sng_ingress_parser``
-     - 328.7
-     - 8.3
-     - 11,226 and 4
-     - 0 of 10,538
+     - 507.3
+     - 9.4
+     - 10,669 and 4
+     - 0 of 10,568
      - 0
      - proved
    * - ``sng_fanout``
