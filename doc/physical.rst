@@ -155,9 +155,9 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - 1,843
      - ``s1_start_q`` to the UDP word enables ``u_header.udp_words``
    * - ``sng_symbol_lookup``
-     - 625.3
-     - 11,557
-     - 14,833
+     - 524.0
+     - 11,528
+     - 14,831
      - ``u_update.cur_way_q`` to ``u_update.cur_bucket_q``
    * - ``sng_leg_state``
      - 3.5
