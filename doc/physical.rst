@@ -150,14 +150,14 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - Area (um2)
      - Worst path
    * - ``sng_ingress_parser``
-     - 5.8
-     - 6,250
-     - 1,842
+     - 11.5
+     - 6,284
+     - 1,843
      - ``s1_start_q`` to the UDP word enables ``u_header.udp_words``
    * - ``sng_symbol_lookup``
-     - 496.1
-     - 12,994
-     - 28,213
+     - 524.0
+     - 11,528
+     - 14,831
      - ``u_update.cur_way_q`` to ``u_update.cur_bucket_q``
    * - ``sng_leg_state``
      - 3.5
@@ -213,10 +213,10 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - Router DRC violations
      - Equivalence
    * - ``sng_ingress_parser``
-     - 328.7
-     - 8.3
-     - 11,226 and 4
-     - 0 of 10,538
+     - 507.3
+     - 9.4
+     - 10,669 and 4
+     - 0 of 10,568
      - 0
      - proved
    * - ``sng_fanout``
