@@ -15,70 +15,107 @@ module sng_symbol_lookup
 );
 
   localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned OUT_PTR_W = 2;
   localparam int unsigned OUT_CNT_W = 3;
   localparam int unsigned SLOT_PLACES = SYM_WAYS * SYM_SLOTS;
+  localparam int unsigned FORCE_WAIT = 64;
+  localparam int unsigned WAIT_W = 7;
 
   // Lookup pipeline
-  logic                                        accept;
-  logic                                        look_valid_q;
-  rec_body_t                                   look_body_q;
-  logic        [     VENUES-1:0]               look_venue_q;
-  logic        [GAP_EPOCH_W-1:0]               look_gap_q;
-  order_t                                      look_order_q;
-  sym_bucket_t [   SYM_WAYS-1:0]               look_bucket;
-  logic        [SLOT_PLACES-1:0]               look_match;
-  logic                                        look_hit;
-  logic        [      LEG_W-1:0]               look_leg;
-  leg_rec_t                                    look_out;
+  logic                                         accept;
+  logic                                         look_valid_q;
+  rec_body_t                                    look_body_q;
+  logic        [     VENUES-1:0]                look_venue_q;
+  logic        [GAP_EPOCH_W-1:0]                look_gap_q;
+  order_t                                       look_order_q;
+  sym_bucket_t [   SYM_WAYS-1:0]                look_bucket;
+  logic        [SLOT_PLACES-1:0]                look_match;
+  logic                                         look_hit;
+  logic        [      LEG_W-1:0]                look_leg;
+  leg_rec_t                                     look_out;
 
   // Output queue
-  leg_rec_t    [  OUT_DEPTH-1:0]               out_rec_q;
-  logic        [  OUT_DEPTH-1:0]               out_valid_q;
-  logic        [  OUT_PTR_W-1:0]               out_wr_q;
-  logic        [  OUT_PTR_W-1:0]               out_rd_q;
-  logic        [  OUT_CNT_W-1:0]               out_count_q;
-  logic                                        push;
-  logic                                        pop;
+  logic        [  OUT_CNT_W-1:0]                out_count;
+  // Records are admitted by the queue's count, so its full flag is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         out_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [     EPOCHS-1:0][OUT_CNT_W-1:0] out_held_q;
+  logic                                         push;
+  logic                                         pop;
 
-  // Table writes from the update engine
-  logic        [   SYM_WAYS-1:0]               table_we;
-  logic        [   SYM_WAYS-1:0][BUCKET_W-1:0] table_addr;
-  sym_bucket_t [   SYM_WAYS-1:0]               table_wdata;
-  logic                                        insert_fail;
-  logic                                        miss_q;
+  // Table port of the update engine
+  logic        [   SYM_WAYS-1:0]                table_rd_req;
+  logic        [   SYM_WAYS-1:0][ BUCKET_W-1:0] table_rd_addr;
+  logic                                         table_grant;
+  logic        [     WAIT_W-1:0]                table_wait_q;
+  logic                                         table_force;
+  logic                                         lookup_room;
+  logic        [   SYM_WAYS-1:0]                read_en;
+  logic        [   SYM_WAYS-1:0][ BUCKET_W-1:0] read_addr;
+  logic        [   SYM_WAYS-1:0]                table_we;
+  logic        [   SYM_WAYS-1:0][ BUCKET_W-1:0] table_addr;
+  sym_bucket_t [   SYM_WAYS-1:0]                table_wdata;
+  logic                                         insert_fail;
+  logic                                         miss_q;
 
   sng_symbol_update u_update (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .host       (host),
-      .table_we   (table_we),
-      .table_addr (table_addr),
-      .table_wdata(table_wdata),
-      .insert_fail(insert_fail),
-      .init_done  (init_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .host         (host),
+      .table_rd_req (table_rd_req),
+      .table_rd_addr(table_rd_addr),
+      .table_grant  (table_grant),
+      .table_rdata  (look_bucket),
+      .table_we     (table_we),
+      .table_addr   (table_addr),
+      .table_wdata  (table_wdata),
+      .insert_fail  (insert_fail),
+      .init_done    (init_done)
   );
 
-  // Lookups own the read port of this copy every cycle. The update engine reads a second copy of its own
-  // and writes both, so host updates never take a lookup cycle.
+  // Share the read port, lookups first
+  assign lookup_room = init_done && ((out_count + OUT_CNT_W'(look_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
+  assign table_force = (table_wait_q == WAIT_W'(FORCE_WAIT));
+  assign rec_in.ready = lookup_room && !table_force;
+  assign accept = rec_in.valid && rec_in.ready;
+  assign table_grant = (|table_rd_req) && !accept;
+
+  // Count the cycles an engine read has waited. After 64 the input closes for one cycle to let the read through,
+  // so a table command makes progress under a lookup every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_wait_q <= '0;
+    end else if (table_grant || !(|table_rd_req)) begin
+      table_wait_q <= '0;
+    end else begin
+      table_wait_q <= table_wait_q + 1'b1;
+    end
+  end
+
+  // Steer each way's read port
+  always_comb begin
+    read_en   = accept ? '1 : (table_grant ? table_rd_req : '0);
+    read_addr = table_rd_addr;
+    if (accept) begin
+      read_addr[0] = rec_in.data.bucket0;
+      read_addr[1] = rec_in.data.bucket1;
+    end
+  end
+
   for (genvar way = 0; way < SYM_WAYS; way++) begin : g_way
     sng_ram_1r1w #(
         .DEPTH(CUCKOO_BUCKETS),
         .WIDTH(SYM_BUCKET_BITS)
     ) u_ram (
         .clk    (clk),
-        .rd_en  (accept),
-        .rd_addr(way == 0 ? rec_in.data.bucket0 : rec_in.data.bucket1),
+        .rd_en  (read_en[way]),
+        .rd_addr(read_addr[way]),
         .rd_data(look_bucket[way]),
         .wr_en  (table_we[way]),
         .wr_addr(table_addr[way]),
         .wr_data(table_wdata[way])
     );
   end
-
-  // Accept while the queue has room for every record in flight
-  assign rec_in.ready = init_done && ((out_count_q + OUT_CNT_W'(look_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
-  assign accept = rec_in.valid && rec_in.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,44 +161,39 @@ module sng_symbol_lookup
   assign pop = rec_out.valid && rec_out.ready;
 
   // Queue the hits
+  sng_fifo #(
+      .WIDTH     ($bits(leg_rec_t)),
+      .DEPTH     (OUT_DEPTH),
+      .RAM_BACKED(1'b0)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(look_out),
+      .full     (out_full),
+      .out_valid(rec_out.valid),
+      .out_data (rec_out.data),
+      .out_ready(rec_out.ready),
+      .count    (out_count)
+  );
+
+  // Count queued records by epoch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_q <= '0;
-      out_wr_q <= '0;
-      out_rd_q <= '0;
-      out_count_q <= '0;
+      out_held_q <= '0;
     end else begin
-      if (push) begin
-        out_valid_q[out_wr_q] <= 1'b1;
-        out_wr_q <= out_wr_q + 1'b1;
+      for (int unsigned epoch = 0; epoch < EPOCHS; epoch++) begin
+        out_held_q[epoch] <= out_held_q[epoch]
+                           + OUT_CNT_W'(push && (look_order_q.epoch == EPOCH_W'(epoch)))
+                           - OUT_CNT_W'(pop && (rec_out.data.order.epoch == EPOCH_W'(epoch)));
       end
-      if (pop) begin
-        out_valid_q[out_rd_q] <= 1'b0;
-        out_rd_q <= out_rd_q + 1'b1;
-      end
-      out_count_q <= out_count_q + OUT_CNT_W'(push) - OUT_CNT_W'(pop);
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      out_rec_q[out_wr_q] <= look_out;
-    end
-  end
-
-  assign rec_out.valid = out_valid_q[out_rd_q];
-  assign rec_out.data  = out_rec_q[out_rd_q];
 
   // Report held records by epoch
   always_comb begin
-    drain.busy = '0;
-    if (look_valid_q) begin
-      drain.busy[look_order_q.epoch] = 1'b1;
-    end
-    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
-      if (out_valid_q[entry]) begin
-        drain.busy[out_rec_q[entry].order.epoch] = 1'b1;
-      end
+    for (int unsigned epoch = 0; epoch < EPOCHS; epoch++) begin
+      drain.busy[epoch] = (out_held_q[epoch] != '0) || (look_valid_q && (look_order_q.epoch == EPOCH_W'(epoch)));
     end
   end
 
