@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 Each entry is a test that fails, a target that is missed, a check that is not run, or a weakness, with its reason.
 The bench runner reads the test names written as ``bench::test`` below and reports those tests as known failures
 instead of failing the run.
@@ -7,7 +8,8 @@ instead of failing the run.
 Failing tests
 -------------
 
-None listed.
+- ``top_scrub::AbortAndResetTest``: a list-row write that aborts a long pass drops a read request to slice 0 before
+  it is taken (the scrubber checker's a_leg_hold fails), so the simulator exits with an error.
 
 Missed targets and checks not run
 ---------------------------------
