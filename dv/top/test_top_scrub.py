@@ -156,6 +156,38 @@ class EtfAndStalenessDuringPassTest(ScrubTest):
 
 
 @pyuvm.test()
+class SlowFrameDuringPassesTest(ScrubTest):
+    """A committed frame sent at one beat in 16 cycles on a leg in no basket while passes run back to back."""
+
+    async def scenario(self):
+        u = self.universe = pass_universe(81, baskets=8)
+        u.instrument("X", 0, 3, slice_index=1)
+        await self.fast_bring_up(u)
+        await self.open_prices(["E", "L", "M", "N", "X"])
+        await self.scrub_on()
+        watch = self.watch(period=4)
+        await ClockCycles(self.dut.clk, 2000)
+        lane0 = self.env.lanes[0].driver.source
+        lane0.set_pause_generator(itertools.cycle([False] + [True] * 15))
+        records = [u.quote("X", P + 50, P + 150)] + [u.heartbeat(0, 5) for _ in range(40)]
+        launched = cycle_now()
+        for task in await self.send([self.item(0, u.frame(0, records))], wait=False):
+            await task
+        ended = cycle_now()
+        lane0.clear_pause_generator()
+        lane0.pause = False
+        await ClockCycles(self.dut.clk, 2000)
+        watch.stop()
+        spans = [(number, closed - opened) for number, opened, closed in watch.all_passes()]
+        number, longest = max(spans, key=lambda item: item[1])
+        self.say(f"MEASURED longest pass while a frame arrived from cycle {launched} to {ended}: basket {number}, "
+                 f"{longest} cycles, over {len(spans)} passes")
+        await self.quiesce()
+        counts = await self.counts()
+        assert counts["CORRECT"] == 0 and counts["PASS"] >= len(spans) - 1, f"scrub counters {counts}"
+
+
+@pyuvm.test()
 class AbortAndResetTest(ScrubTest):
     """Host writes to a long basket's lists abort its pass, and a reset lands in the pass that follows."""
 
