@@ -33,11 +33,11 @@ Open design points
   by the basket's next pass.
 - The scrub bench checks the scrubber against Python models of the slices' read ports and the banks' capture rows.
   The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
-- A scrub pass's drain barrier also waits for a frame that is still arriving on a lane. A committed frame of 41
-  records on a leg in no basket, sent at one beat every 16 cycles, held the pass of an empty basket open for 1,288
-  cycles, where such a pass otherwise takes 40 to 120 (SlowFrameDuringPassesTest in the top_scrub bench). In the R14 case of the top_scrub bench
-  (SwapSpeculativeLegTest) the rebuild's check therefore lands after the long frame's kill. Under line-rate traffic
-  the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
+- A scrub pass's drain barrier also waits for a frame that is still arriving on a lane. In the top_scrub bench
+  (SlowFrameDuringPassesTest), a committed frame of 41 records on a leg in no basket, sent at one beat every 16
+  cycles, held the pass of an empty basket open for 1,288 cycles, where such a pass otherwise takes 40 to 120. In the
+  R14 case (SwapSpeculativeLegTest) the rebuild's check therefore lands after the long frame's kill. Under line-rate
+  traffic the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
 - The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
   the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
   Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
