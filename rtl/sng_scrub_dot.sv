@@ -84,6 +84,7 @@ module sng_scrub_dot
   logic         [  FETCH_PTR_W-1:0] fetch_rd_q;
   scrub_entry_t                     fetch_q          [FETCH_DEPTH];
   logic                             fetch_pop;
+  logic                             offered_q;
   scrub_entry_t                     head;
   logic                             head_valid;
   logic         [      SLICE_W-1:0] head_slice;
@@ -135,7 +136,8 @@ module sng_scrub_dot
   end
 
   assign head       = fetch_q[fetch_rd_q];
-  assign head_valid = (state_q == DOT_RUN) && !stopping_q && (fetch_count_q != '0);
+  // A read offered to a slice stays offered until taken, even once the recompute is stopping
+  assign head_valid = (state_q == DOT_RUN) && (!stopping_q || offered_q) && (fetch_count_q != '0);
   assign head_slice = head.leg[GLEG_W-1:LEG_W];
   assign head_leg   = head.leg[LEG_W-1:0];
 
@@ -188,6 +190,14 @@ module sng_scrub_dot
   logic        [SLICES-1:0]                  slice_empty;
 
   assign leg_req_leg = head_leg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= (leg_req_valid & ~leg_req_ready) != '0;
+    end
+  end
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     assign leg_req_valid[slice] = rst_n && head_valid && !out_of_order &&
@@ -353,7 +363,7 @@ module sng_scrub_dot
     side_q <= {side_q[MUL_STAGES-2:0], side_in};
   end
 
-  assign quiet = (&slice_empty) && !s0_valid_q && (side_valid_q == '0);
+  assign quiet = (&slice_empty) && !s0_valid_q && (side_valid_q == '0) && !offered_q;
 
   // Accumulate in two halves
   // The carry out of the low half enters the high half a cycle later, so no 80-bit chain is built. One idle
