@@ -19,10 +19,6 @@ module sng_nav_pub_harness
     output logic    [BANKS-1:0] regs_req_ready,
     input  bg_req_t [BANKS-1:0] regs_req,
     output logic    [BANKS-1:0] regs_rsp_valid,
-    input  logic    [BANKS-1:0] scrub_req_valid,
-    output logic    [BANKS-1:0] scrub_req_ready,
-    input  bg_req_t [BANKS-1:0] scrub_req,
-    output logic    [BANKS-1:0] scrub_rsp_valid,
     output logic    [BANKS-1:0] nav_req_valid,
     output logic    [BANKS-1:0] nav_rsp_valid,
 
@@ -48,10 +44,6 @@ module sng_nav_pub_harness
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sng_bg_if scrub_bg[BANKS] (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   sng_bg_if bank_bg[BANKS] (
       .clk  (clk),
       .rst_n(rst_n)
@@ -73,10 +65,6 @@ module sng_nav_pub_harness
     assign regs_bg[bank].req = regs_req[bank];
     assign regs_req_ready[bank] = regs_bg[bank].req_ready;
     assign regs_rsp_valid[bank] = regs_bg[bank].rsp_valid;
-    assign scrub_bg[bank].req_valid = scrub_req_valid[bank];
-    assign scrub_bg[bank].req = scrub_req[bank];
-    assign scrub_req_ready[bank] = scrub_bg[bank].req_ready;
-    assign scrub_rsp_valid[bank] = scrub_bg[bank].rsp_valid;
     assign nav_req_valid[bank] = nav_bg[bank].req_valid;
     assign nav_rsp_valid[bank] = nav_bg[bank].rsp_valid;
     assign bank_req_valid[bank] = bank_bg[bank].req_valid;
@@ -89,7 +77,6 @@ module sng_nav_pub_harness
         .clk  (clk),
         .rst_n(rst_n),
         .regs (regs_bg[bank]),
-        .scrub(scrub_bg[bank]),
         .nav  (nav_bg[bank]),
         .bank (bank_bg[bank])
     );

@@ -13,9 +13,8 @@ ACC_MASK = (1 << 80) - 1
 BG_READ, BG_INIT = 0, 1
 REQ_W = 89
 RSP_W = 633
-REGS, SCRUB, NAV = 0, 1, 2
-CLIENT_OP = {REGS: BG_INIT, SCRUB: BG_READ, NAV: BG_READ}
-CLIENT_NAME = {REGS: "register block", SCRUB: "scrubber", NAV: "publisher"}
+REGS, NAV = 0, 1
+CLIENT_NAME = {REGS: "register block", NAV: "publisher"}
 WATCHDOG_CYCLES = 2000
 
 ROW_FIELDS = [("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
@@ -57,12 +56,12 @@ class Bench:
         self.cycle = 0
         self.bank_ready = 1.0        # chance a bank takes a request in a cycle
         self.bank_latency = (1, 3)   # cycles from acceptance to response
-        self.client_rate = 0.0       # chance the register block or scrubber starts a request
+        self.client_rate = 0.0       # chance the register block starts a request
         self.nav_ready = 1.0
         self.interval = 0
         self.pending = [[] for _ in range(BANKS)]   # accepted requests awaiting a response, in order
-        self.holding = [[None, None] for _ in range(BANKS)]
-        self.outstanding = [[0, 0] for _ in range(BANKS)]
+        self.holding = [None] * BANKS
+        self.outstanding = [0] * BANKS
         self.last_grant = [NAV] * BANKS
         self.presented = [False] * BANKS
         self.expected = {}
@@ -71,7 +70,7 @@ class Bench:
         self.nav_reads = []
         self.last_message = None
         self.spacing_skip = 0
-        self.grants = [[0, 0, 0] for _ in range(BANKS)]
+        self.grants = [[0, 0] for _ in range(BANKS)]
         self.errors = []
         self.progress = 0
         self.in_reset = False
@@ -90,8 +89,6 @@ class Bench:
         dut.bank_rsp.value = 0
         dut.regs_req_valid.value = 0
         dut.regs_req.value = 0
-        dut.scrub_req_valid.value = 0
-        dut.scrub_req.value = 0
         dut.m_nav_tready.value = 0
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         cocotb.start_soon(self.cycle_loop())
@@ -111,8 +108,8 @@ class Bench:
             await ReadOnly()
             if int(self.dut.bank_req_valid.value) or int(self.dut.m_nav_tvalid.value):
                 self.error("request or message during reset")
-            if int(self.dut.regs_req_ready.value) or int(self.dut.scrub_req_ready.value):
-                self.error("requester taken during reset")
+            if int(self.dut.regs_req_ready.value):
+                self.error("register block taken during reset")
         await RisingEdge(self.dut.clk)
         self.in_reset = False
         self.dut.rst_n.value = 1
@@ -137,15 +134,15 @@ class Bench:
         return row
 
     def drive(self):
-        """Drives bank readiness, responses, the other requesters and the output sink for this cycle."""
+        """Drives bank readiness, responses, the register block and the output sink for this cycle."""
         dut = self.dut
         ready = 0
         rsp_valid = 0
         rsp_word = 0
         if self.in_reset:
             self.pending = [[] for _ in range(BANKS)]
-            self.holding = [[None, None] for _ in range(BANKS)]
-            self.outstanding = [[0, 0] for _ in range(BANKS)]
+            self.holding = [None] * BANKS
+            self.outstanding = [0] * BANKS
         for bank in range(BANKS):
             if self.rng.random() < self.bank_ready:
                 ready |= 1 << bank
@@ -158,22 +155,21 @@ class Bench:
         dut.bank_rsp_valid.value = rsp_valid
         dut.bank_rsp.value = rsp_word
         self.driven_rsp = rsp_valid
-        for client, valid_name, req_name in ((REGS, "regs_req_valid", "regs_req"),
-                                             (SCRUB, "scrub_req_valid", "scrub_req")):
-            valid = 0
-            word = 0
-            for bank in range(BANKS):
-                held = self.holding[bank][client]
-                if held is None and not self.in_reset and self.rng.random() < self.client_rate:
-                    # Scrubber reads carry a nonzero cash word, which tells them from the publisher's reads
-                    held = {"op": CLIENT_OP[client], "row": self.rng.randrange(ROWS),
-                            "cash": self.rng.getrandbits(64) | 1}
-                    self.holding[bank][client] = held
-                if held is not None:
-                    valid |= 1 << bank
-                    word |= pack(REQ_FIELDS, held) << (bank * REQ_W)
-            getattr(dut, valid_name).value = valid
-            getattr(dut, req_name).value = word
+        valid = 0
+        word = 0
+        for bank in range(BANKS):
+            held = self.holding[bank]
+            if held is None and not self.in_reset and self.rng.random() < self.client_rate:
+                # Give register reads a nonzero cash word, which tells them from the publisher's reads
+                held = {"op": self.rng.choice((BG_INIT, BG_READ)), "row": self.rng.randrange(ROWS),
+                        "cash": self.rng.getrandbits(64) | 1, "bad_critical": self.rng.getrandbits(16),
+                        "rebuilding": self.rng.getrandbits(1)}
+                self.holding[bank] = held
+            if held is not None:
+                valid |= 1 << bank
+                word |= pack(REQ_FIELDS, held) << (bank * REQ_W)
+        dut.regs_req_valid.value = valid
+        dut.regs_req.value = word
         dut.m_nav_tready.value = int(self.rng.random() < self.nav_ready)
 
     def sample(self):
@@ -183,22 +179,20 @@ class Bench:
         req_ready = int(dut.bank_req_ready.value)
         requests = int(dut.bank_req.value)
         regs_valid = int(dut.regs_req_valid.value)
-        scrub_valid = int(dut.scrub_req_valid.value)
         nav_valid = int(dut.nav_req_valid.value)
         regs_ready = int(dut.regs_req_ready.value)
-        scrub_ready = int(dut.scrub_req_ready.value)
-        routed = [int(dut.regs_rsp_valid.value), int(dut.scrub_rsp_valid.value), int(dut.nav_rsp_valid.value)]
+        routed = [int(dut.regs_rsp_valid.value), int(dut.nav_rsp_valid.value)]
         for bank in range(BANKS):
             bit = 1 << bank
             # Check the response goes to the requester that asked
             if self.driven_rsp & bit:
                 request = self.pending[bank].pop(0)
-                for client in (REGS, SCRUB, NAV):
+                for client in (REGS, NAV):
                     if bool(routed[client] & bit) != (client == request["client"]):
                         self.error(f"bank {bank}: response for the {CLIENT_NAME[request['client']]} "
                                    f"routed to the {CLIENT_NAME[client]}")
-                if request["client"] in (REGS, SCRUB):
-                    self.outstanding[bank][request["client"]] -= 1
+                if request["client"] == REGS:
+                    self.outstanding[bank] -= 1
             elif any(r & bit for r in routed):
                 self.error(f"bank {bank}: response without one from the bank")
 
@@ -207,31 +201,26 @@ class Bench:
                     self.error(f"bank {bank}: request withdrawn before it was taken")
                 continue
             request = unpack(REQ_FIELDS, requests >> (bank * REQ_W))
-            if request["op"] == BG_INIT:
-                client = REGS
-            elif request["op"] == BG_READ:
-                client = SCRUB if request["cash"] else NAV
-            else:
-                self.error(f"bank {bank}: unexpected op {request['op']}")
-                continue
-            # Check the round-robin choice when a request is first shown
+            is_nav = request["op"] == BG_READ and not request["cash"]
+            client = NAV if is_nav else REGS
+            if is_nav and (request["bad_critical"] or request["rebuilding"]):
+                self.error(f"bank {bank}: publisher read with init fields set")
+            # Check the turn-taking choice when a request is first shown
             if not self.presented[bank]:
-                waiting = [c for c, v in ((REGS, regs_valid), (SCRUB, scrub_valid), (NAV, nav_valid)) if v & bit]
-                order = [(self.last_grant[bank] + step) % 3 for step in (1, 2, 3)]
+                waiting = [c for c, v in ((REGS, regs_valid), (NAV, nav_valid)) if v & bit]
+                order = [1 - self.last_grant[bank], self.last_grant[bank]]
                 want = next(c for c in order if c in waiting)
                 if client != want:
-                    self.error(f"bank {bank}: granted the {CLIENT_NAME[client]}, round robin wants the "
-                               f"{CLIENT_NAME[want]}")
-            if client in (REGS, SCRUB):
-                held = self.holding[bank][client]
-                if held is None or any(held[k] != request[k] for k in ("op", "row", "cash")):
-                    self.error(f"bank {bank}: request of the {CLIENT_NAME[client]} altered")
+                    self.error(f"bank {bank}: granted the {CLIENT_NAME[client]}, the turn is the "
+                               f"{CLIENT_NAME[want]}'s")
+            if client == REGS:
+                held = self.holding[bank]
+                if held is None or any(held[k] != request[k] for k, _ in REQ_FIELDS):
+                    self.error(f"bank {bank}: request of the register block altered")
             taken = bool(req_ready & bit)
             self.presented[bank] = not taken
-            given = [bool(regs_ready & bit), bool(scrub_ready & bit)]
-            for other in (REGS, SCRUB):
-                if given[other] != (taken and client == other):
-                    self.error(f"bank {bank}: ready to the {CLIENT_NAME[other]} is wrong")
+            if bool(regs_ready & bit) != (taken and client == REGS):
+                self.error(f"bank {bank}: ready to the register block is wrong")
             if not taken:
                 continue
             self.last_grant[bank] = client
@@ -250,8 +239,8 @@ class Bench:
                     self.error(f"reads {self.cycle - self.nav_reads[-1]} cycles apart, interval {self.interval}")
                 self.nav_reads.append(self.cycle)
             else:
-                self.holding[bank][client] = None
-                self.outstanding[bank][client] += 1
+                self.holding[bank] = None
+                self.outstanding[bank] += 1
 
         if int(dut.m_nav_tvalid.value) and int(dut.m_nav_tready.value):
             got = unpack(NAV_FIELDS, int(dut.m_nav_tdata.value))
@@ -297,7 +286,7 @@ class Bench:
             await RisingEdge(self.dut.clk)
         assert not self.errors, "\n".join(self.errors)
         assert all(not queue for queue in self.pending), "bank responses still owed"
-        assert all(c == [0, 0] for c in self.outstanding), f"requests unanswered: {self.outstanding}"
+        assert not any(self.outstanding), f"register requests unanswered: {self.outstanding}"
 
 
 async def setup(dut, seed):
@@ -345,7 +334,7 @@ async def test_interval_and_backpressure(dut):
 
 @cocotb.test()
 async def test_arbitration(dut):
-    """Register block, scrubber and publisher share every bank; grants rotate and responses return home."""
+    """Register block and publisher share every bank, take turns at it and get their own responses back."""
     bench = await setup(dut, 3)
     bench.client_rate = 0.6
     bench.bank_ready = 0.6
@@ -353,8 +342,8 @@ async def test_arbitration(dut):
     bench.nav_ready = 0.9
     bench.configure(True, 0)
     cycles = await bench.run_until(600)
-    totals = [sum(bank[c] for bank in bench.grants) for c in (REGS, SCRUB, NAV)]
-    dut._log.info("%d cycles: grants register block %d, scrubber %d, publisher %d", cycles, *totals)
+    totals = [sum(bank[c] for bank in bench.grants) for c in (REGS, NAV)]
+    dut._log.info("%d cycles: grants register block %d, publisher %d", cycles, *totals)
     assert min(totals) > 0
     bench.configure(False, 0)
     await bench.settle()
