@@ -537,8 +537,7 @@ insert-failure interrupt. Five IDs that share both buckets can never all be held
      - at most 67
      - at most 2,179
 
-Each table read can wait up to 64 cycles, so the answer time lies between the two columns. Note that an insert of 31
-or 32 moves under a lookup in every cycle takes longer than the 4,096-cycle table command timeout.
+Each table read can wait up to 64 cycles, so the answer time lies between the two columns.
 
 Leg state
 ~~~~~~~~~
@@ -1171,8 +1170,10 @@ does not define must be written as 0 and read as 0.
 ``TBL_CMD`` write while busy is ignored and sets ``IGNORED``, and ``TBL_DATA`` writes while busy are ignored too. Each
 accepted command clears ``ERROR``, ``IGNORED`` and ``TIMEOUT``. ``ERROR`` is set when the table refuses the command,
 when the table code or the operation is not listed below, or when the address is past the end of the table, and in
-the last three cases no table is touched. A command that gets no answer within 4,096 cycles ends with ``TIMEOUT`` and
-``ERROR``. ``SLICE`` selects the slice for the per-slice tables and is ignored by the others.
+the last three cases no table is touched. A command that gets no answer within 8,192 cycles ends with ``TIMEOUT`` and
+``ERROR``. The slowest answer of any table, a symbol table insert of 32 moves under a lookup in every cycle (4,292
+cycles, see Symbol lookup), stays well inside this limit even with the longest wait at a bank's background port (about
+130 cycles, see Basket rows) added. ``SLICE`` selects the slice for the per-slice tables and is ignored by the others.
 
 .. list-table::
    :header-rows: 1

@@ -36,9 +36,6 @@ Open design points
   the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
   Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
   yet.
-- Symbol table commands share the read port of the one table copy with lookups. Under a lookup in every cycle each
-  command read waits 64 cycles, so an insert of 31 or 32 moves answers after 4,160 or 4,292 cycles, past the
-  4,096-cycle table command timeout, and the host sees ``TIMEOUT`` for a command that the slice still completes.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
 - The formal proofs of the crossbar are at small sizes (4 by 4 for the matching and the wait bound, 2 by 2 for the

@@ -118,8 +118,8 @@ package sng_regs_pkg;
   localparam int unsigned TBL_STATUS_TIMEOUT = 3;
 
   localparam int unsigned TBL_DATA_WORDS = HOST_DATA_W / REG_DATA_W;
-  localparam int unsigned TBL_TIMEOUT_CYCLES = 4096;
-  localparam int unsigned TBL_TIMER_W = 12;
+  localparam int unsigned TBL_TIMEOUT_CYCLES = 8192;
+  localparam int unsigned TBL_TIMER_W = $clog2(TBL_TIMEOUT_CYCLES);
 
   // Host ports of the units, in the order of the register block's flat arrays
   localparam int unsigned HOST_PORTS = 3 * SLICES + 3;

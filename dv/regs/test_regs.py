@@ -24,6 +24,7 @@ TABLE_SIZE = {
     "SCRUB_LIST1": 32768, "SCRUB_BASKET": 2048, "INDIRECT": 256, "CHANNEL": 128,
 }
 WATCHDOG_CYCLES = 20000
+TABLE_TIMEOUT_CYCLES = 8192
 
 # Packed layouts of the harness ports, most significant field first
 CFG_FIELDS = [("lane_enable", 4), ("vlan_required", 4), ("vlan_id", 48), ("udp_port", 64), ("max_frame_bytes", 16),
@@ -745,6 +746,69 @@ async def test_timeout_done(dut):
     await write(axil, status_addr, 0x3F)
     await ClockCycles(dut.clk, 2)
     assert int(dut.irq.value) == 0, "irq stays high after clear"
+
+
+@cocotb.test()
+async def test_timeout_limit(dut):
+    """A unit or bank that answers late but inside 8,192 cycles completes; past that the request is withdrawn."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    bank = BankResponder(dut)
+    port = PORT_NAMES.index("lookup1")
+    standing = [0]
+
+    async def count_standing():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if (int(dut.host_req_valid.value) >> port) & 1:
+                standing[0] += 1
+
+    cocotb.start_soon(count_standing())
+
+    # Answer a symbol read well past the old limit
+    units.latency[port] = 8000
+    status = await command(axil, watchdog, "SYMBOL", regs.OP_READ, 1, 321)
+    assert status == 0, f"late symbol answer: TBL_STATUS 0x{status:x}"
+    expected = (port << 180) | (regs.TABLES["SYMBOL"] << 160) | 321
+    value = await read_data(axil)
+    assert value == expected, f"late symbol answer: 0x{value:x} expected 0x{expected:x}"
+    dut._log.info("symbol read answered after 8,000 cycles completes")
+
+    # Hold the request untaken and count the cycles it stands
+    units.mute.add(port)
+    standing[0] = 0
+    status = await command(axil, watchdog, "SYMBOL", regs.OP_READ, 1, 322)
+    assert status == regs.TBL_ERROR | regs.TBL_TIMEOUT, f"untaken request: TBL_STATUS 0x{status:x}"
+    assert standing[0] == TABLE_TIMEOUT_CYCLES, f"request stood {standing[0]} cycles"
+    dut._log.info("untaken request withdrawn after %d cycles", standing[0])
+
+    # Answer past the limit, then check the stray answer spoils nothing
+    units.mute.clear()
+    units.latency[port] = 8400
+    status = await command(axil, watchdog, "SYMBOL", regs.OP_READ, 1, 323)
+    assert status == regs.TBL_ERROR | regs.TBL_TIMEOUT, f"answer after the limit: TBL_STATUS 0x{status:x}"
+    await ClockCycles(dut.clk, 600)
+    units.latency[port] = 2
+    status = await command(axil, watchdog, "SYMBOL", regs.OP_READ, 1, 324)
+    assert status == 0, f"after a stray answer: TBL_STATUS 0x{status:x}"
+    value = await read_data(axil)
+    expected = (port << 180) | (regs.TABLES["SYMBOL"] << 160) | 324
+    assert value == expected, f"after a stray answer: 0x{value:x} expected 0x{expected:x}"
+    dut._log.info("answer after the limit times out and is dropped")
+
+    # Answer a basket row read late at the background port
+    bank.latency = 8000
+    row = {name: index + 1 for index, (name, _) in enumerate(BG_RSP_FIELDS)}
+    bank.rows[(5, 3)] = pack(row, BG_RSP_FIELDS)
+    status = await command(axil, watchdog, "BASKET_INIT", regs.OP_READ, 0, regs.basket_row_addr(3 * 8 + 5))
+    assert status == 0, f"late basket row answer: TBL_STATUS 0x{status:x}"
+    value = await read_data(axil)
+    expected = row["nav_bid_sum"] | row["nav_bid_carry"] << 80
+    assert value == expected, f"late basket row answer: 0x{value:x} expected 0x{expected:x}"
+    dut._log.info("basket row read answered after 8,000 cycles completes")
 
 
 @cocotb.test()
