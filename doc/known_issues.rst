@@ -8,8 +8,7 @@ instead of failing the run.
 Failing tests
 -------------
 
-- ``top_scrub::AbortAndResetTest``: a list-row write that aborts a long pass drops a read request to slice 0 before
-  it is taken (the scrubber checker's a_leg_hold fails), so the simulator exits with an error.
+None listed.
 
 Missed targets and checks not run
 ---------------------------------
