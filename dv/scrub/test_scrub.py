@@ -271,15 +271,38 @@ class Bench:
 
     async def note(self, op, table, addr, wdata=0, busy_cycles=3):
         dut = self.dut
+        await self.begin_note(op, table, addr, wdata)
+        await ClockCycles(dut.clk, busy_cycles)
+        await FallingEdge(dut.clk)
+        dut.note_busy.value = 0
+
+    async def begin_note(self, op, table, addr, wdata=0):
+        """Offer a table command and leave it in progress until the test drops busy."""
+        dut = self.dut
         await FallingEdge(dut.clk)
         dut.note_cmd_data.value = HOST_REQ.pack(op=op, table_sel=table, addr=addr, wdata=wdata)
         dut.note_cmd_valid.value = 1
         dut.note_busy.value = 1
         await FallingEdge(dut.clk)
         dut.note_cmd_valid.value = 0
-        await ClockCycles(dut.clk, busy_cycles)
-        await FallingEdge(dut.clk)
-        dut.note_busy.value = 0
+
+    async def retry_after_barrier(self, name, number, opens):
+        """Hold the barrier after an abort, check that the basket waits for it, then let the retry open."""
+        dut = self.dut
+        early = f"{name}: the basket was opened again before the drain barrier"
+        assert len(self.opens_of(number)) == opens, early
+        assert not int(dut.pass_open.value), f"{name}: the aborted pass stayed open"
+        await ClockCycles(dut.clk, 200)
+        assert len(self.opens_of(number)) == opens, early
+        released = self.env.cycle
+        self.hold_barrier(False)
+        await self.wait_for(lambda: len(self.opens_of(number)) > opens, WATCHDOG, f"{name}: retry")
+        self.hold_barrier(True)
+        again = self.opens_of(number)
+        assert len(again) == opens + 1, f"{name}: the basket was opened {len(again) - opens} times"
+        assert again[-1]["cycle"] > released, f"{name}: the retry opened before the barrier was released"
+        assert again[-1]["pass_number"] == (again[-2]["pass_number"] + 1) % 16
+        await self.wait_for(lambda: int(dut.pass_open.value), WATCHDOG, f"{name}: retry open")
 
     async def check_swap_ignored(self):
         """Without set 1 a swap start does nothing and set 1 tables refuse commands."""
@@ -398,7 +421,7 @@ async def test_walk_during_recompute(dut):
 
 @cocotb.test()
 async def test_table_note_abort(dut):
-    """Table commands that can move the basket abort its pass and retry it at once; others do not."""
+    """Table commands that can move the basket abort its pass, retried after a drain barrier; others do not."""
     bench = await setup(dut, 18)
     await bench.bring_up()
     target = 3
@@ -450,35 +473,54 @@ async def test_table_note_abort(dut):
         got = bench.counts()[EV_RETRY] - retries
         assert got == int(spoils), f"{name}: {got} retries"
         if spoils:
-            again = bench.opens_of(target)
-            assert len(again) == opens + 1, f"{name}: the basket was not opened again at once"
-            assert again[-1]["pass_number"] == (again[-2]["pass_number"] + 1) % 16
-        log(dut, f"{name}: {'aborted and reopened' if spoils else 'left the pass open'}")
+            await bench.retry_after_barrier(name, target, opens)
+        log(dut, f"{name}: {'aborted and reopened after the barrier' if spoils else 'left the pass open'}")
+        assert bench.counts()[EV_RETRY] - retries == int(spoils), f"{name}: retries went on"
         assert bench.status()["basket"] == target and int(dut.pass_open.value), f"{name}: pass not open"
 
-    # A spoiling command still in progress when the next pass opens aborts it too
+    # A command that cannot spoil the next pass lets it open while still in progress
     bench.hold_barrier(False)
     await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
     following = (bench.status()["basket"] + 1) % BASKETS
-    await FallingEdge(dut.clk)
-    dut.note_cmd_data.value = HOST_REQ.pack(op=HOST_WRITE, table_sel=TBL_BASKET_INIT, addr=following)
-    dut.note_cmd_valid.value = 1
-    dut.note_busy.value = 1
-    await FallingEdge(dut.clk)
-    dut.note_cmd_valid.value = 0
-    retries = bench.counts()[EV_RETRY]
-    logged = len(bench.env.fix_log)
+    await bench.begin_note(HOST_WRITE, TBL_BASKET_INIT, following + BANKS)
+    before = len(bench.opens_of(following))
     dut.scrub_enable.value = 1
-    await bench.wait_for(lambda: bench.counts()[EV_RETRY] > retries, WATCHDOG, "abort at the open")
+    await bench.wait_for(lambda: len(bench.opens_of(following)) > before, WATCHDOG,
+                         "open beside a harmless command")
+    dut.scrub_enable.value = 0
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
     await FallingEdge(dut.clk)
     dut.note_busy.value = 0
+    log(dut, f"basket {following} opened beside a command in progress on basket {following + BANKS}")
+
+    # A spoiling command in progress holds the open back and counts no RETRY
+    following = (following + 1) % BASKETS
+    await bench.begin_note(HOST_WRITE, TBL_BASKET_INIT, following)
+    retries = bench.counts()[EV_RETRY]
+    logged = len(bench.env.fix_log)
+    before = len(bench.opens_of(following))
+    dut.scrub_enable.value = 1
+    await ClockCycles(dut.clk, 300)
+    assert len(bench.opens_of(following)) == before, "a pass opened while a spoiling command was in progress"
+    assert not int(dut.pass_open.value), "a pass is open while a spoiling command is in progress"
+    assert bench.counts()[EV_RETRY] == retries, "a command in progress at the open counted RETRY"
+    await FallingEdge(dut.clk)
+    dut.note_busy.value = 0
+    dropped = bench.env.cycle
+    await bench.wait_for(lambda: len(bench.opens_of(following)) > before, WATCHDOG, "open after the command")
+    opened = bench.opens_of(following)[-1]["cycle"]
+    log(dut, f"basket {following} opened {opened - dropped} cycles after the command ended")
     passes = bench.counts()[EV_PASS]
     await bench.wait_for(lambda: bench.counts()[EV_PASS] > passes, WATCHDOG, "pass after the command")
     dut.scrub_enable.value = 0
     await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
-    checks = [fix for fix in bench.env.fix_log[logged:] if fix["op"] == FIX_CHECK]
-    assert checks[0]["basket"] == following, "the aborted basket was not the one checked next"
+    fixes = bench.env.fix_log[logged:]
+    assert all(fix["cycle"] > dropped for fix in fixes if fix["basket"] == following), \
+        f"basket {following} saw a pass command before the command ended"
+    checks = [fix for fix in fixes if fix["op"] == FIX_CHECK]
+    assert checks[0]["basket"] == following, "the held basket was not the one checked next"
     counts = bench.counts()
+    assert counts[EV_RETRY] == retries, f"the held open counted RETRY {counts}"
     assert counts[EV_CORRECT] == 0 and counts[EV_ORDER] == 0, f"after the aborts {counts}"
     bench.check_rows(range(POPULATED), "after the aborts")
 
