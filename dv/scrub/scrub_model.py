@@ -205,6 +205,8 @@ class Environment:
         self.cursor = [-1] * SLICES
         self.reads = []
         self.read_cycles = []
+        self.offered = 0
+        self.offered_leg = 0
         self.fix_queue = collections.deque()
         self.fix_waiting = False
         self.fix_log = []
@@ -335,11 +337,19 @@ class Environment:
         dut = self.dut
         valid = int(dut.leg_req_valid.value)
         leg_index = int(dut.leg_req_leg.value) if valid else 0
+
+        # Check that a read not taken stays offered, unchanged
+        if self.offered and ((valid & self.offered) != self.offered or leg_index != self.offered_leg):
+            self.fail(f"read of leg {self.offered_leg} offered to slices {self.offered:#x} was withdrawn or "
+                      f"changed before it was taken (now {valid:#x}, leg {leg_index})")
+
         ready = 0
         for index in range(SLICES):
             if self.rng.random() < self.read_ready_chance:
                 ready |= 1 << index
         dut.leg_req_ready.value = ready
+        self.offered = valid & ~ready
+        self.offered_leg = leg_index
         for index in range(SLICES):
             if valid >> index & 1 and ready >> index & 1:
                 if not pass_open:
@@ -450,6 +460,7 @@ class Environment:
         self.pass_number = None
         self.last_pass = None
         self.capture = [None] * BANKS
+        self.offered = 0
         dut.leg_rsp_valid.value = 0
         dut.fix_done_valid.value = 0
         dut.leg_req_ready.value = 0
