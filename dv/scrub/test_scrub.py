@@ -526,6 +526,58 @@ async def test_table_note_abort(dut):
 
 
 @cocotb.test()
+async def test_read_held_through_abort(dut):
+    """A read that its slice has not taken when a spoiling command aborts the pass stays offered until taken."""
+    bench = await setup(dut, 21)
+    await bench.bring_up()
+    target = 3
+
+    # Stop the slices taking reads before the target's pass opens
+    dut.scrub_enable.value = 1
+    await bench.wait_for(lambda: bench.status()["basket"] == target, 40 * WATCHDOG, f"scrub of basket {target}")
+    bench.env.read_ready_chance = 0.0
+    dut.scrub_enable.value = 0
+    await bench.wait_for(lambda: int(dut.leg_req_valid.value), WATCHDOG, "first read offered")
+    await ClockCycles(dut.clk, 10)
+    offered = int(dut.leg_req_valid.value)
+    offered_leg = int(dut.leg_req_leg.value)
+    slice_index = offered.bit_length() - 1
+    assert offered == 1 << slice_index, f"read offered to slices {offered:#x}"
+    assert not bench.env.reads, "a read was taken while every slice was busy"
+    log(dut, f"read of slice {slice_index} leg {offered_leg} waiting for its slice")
+
+    # Abort the pass and keep the read waiting
+    retries = bench.counts()[EV_RETRY]
+    await bench.note(HOST_WRITE, TBL_LEG_CONFIG, 5)
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+        assert int(dut.leg_req_valid.value) == offered and int(dut.leg_req_leg.value) == offered_leg, \
+            "the waiting read was withdrawn or changed after the abort"
+    assert int(dut.pass_open.value), "the pass closed with a read still offered"
+    assert bench.counts()[EV_RETRY] == retries, "RETRY counted with a read still offered"
+    bench.env.check_clean()
+    log(dut, "read held for 100 cycles after the abort")
+
+    # Let the slice take it, then the pass ends with one RETRY
+    bench.env.read_ready_chance = 1.0
+    await bench.wait_for(lambda: bench.env.reads, WATCHDOG, "the waiting read taken")
+    taken = bench.env.reads[0][1]
+    assert taken == (slice_index, offered_leg), f"slice took leg {taken}, not the one offered"
+    await bench.wait_for(lambda: bench.counts()[EV_RETRY] > retries, WATCHDOG, "RETRY after the read")
+    passes = bench.counts()[EV_PASS]
+    await bench.wait_for(lambda: bench.counts()[EV_PASS] > passes, WATCHDOG, "pass of the retry")
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
+    counts = bench.counts()
+    assert counts[EV_RETRY] == retries + 1, f"the abort counted {counts[EV_RETRY] - retries} retries"
+    assert counts[EV_CORRECT] == 0 and counts[EV_ORDER] == 0, f"after the abort {counts}"
+    opens = bench.opens_of(target)
+    assert len(opens) == 2, f"basket {target} opened {len(opens)} times"
+    checks = [fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK and fix["basket"] == target]
+    assert len(checks) == 1 and checks[0]["pass_number"] == opens[-1]["pass_number"], "the retry was not checked"
+    bench.check_rows(range(POPULATED), "after the held read")
+
+
+@cocotb.test()
 async def test_order(dut):
     """Lists out of order, with a duplicate or with a leg past the slice end, count ORDER and are never checked."""
     bench = await setup(dut, 19)
