@@ -604,6 +604,38 @@ async def test_order(dut):
 
 
 @cocotb.test()
+async def test_order_waits_for_barrier(dut):
+    """A pass that ends for ORDER holds the next basket back until a drain barrier has passed."""
+    bench = await setup(dut, 22)
+    broken = 5
+    entries = bench.world.sets[0][broken].entries
+    entries[0], entries[1] = entries[1], entries[0]
+    await bench.bring_up()
+
+    # Hold the barrier from the open of the broken basket's pass
+    dut.scrub_enable.value = 1
+    await bench.hold_pass(broken)
+    await bench.wait_for(lambda: bench.counts()[EV_ORDER] == 1, WATCHDOG, "ORDER")
+    await ClockCycles(dut.clk, 200)
+    assert not bench.opens_of(broken + 1), "the next basket opened before the drain barrier"
+    assert not int(dut.pass_open.value), "a pass is open after ORDER"
+
+    # Release it, and the next basket opens
+    released = bench.env.cycle
+    bench.hold_barrier(False)
+    await bench.wait_for(lambda: bench.opens_of(broken + 1), WATCHDOG, "next basket after the barrier")
+    dut.scrub_enable.value = 0
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
+    opened = bench.opens_of(broken + 1)[0]["cycle"]
+    assert opened > released, "the next basket opened before the barrier was released"
+    log(dut, f"basket {broken + 1} opened {opened - released} cycles after the barrier was released")
+    counts = bench.counts()
+    assert counts[EV_ORDER] == 1 and counts[EV_RETRY] == 0 and counts[EV_CORRECT] == 0, f"{counts}"
+    assert len(bench.opens_of(broken)) == 1, f"basket {broken} was opened again"
+    bench.check_rows(range(POPULATED), "after ORDER")
+
+
+@cocotb.test()
 async def test_swap_halted_critical(dut):
     """Swap onto set 1: a halted leg becomes critical, the CU changes, speculative reads set the slot counts."""
     bench = await setup(dut, 14)
