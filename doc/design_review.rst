@@ -62,10 +62,11 @@ First review
      - The scrubber read a value, its write waited 64 cycles on the background port, a committed tick landed, and the
        write erased it.
      - high
-     - Corrections enter the update pipeline as differences against a value read together with the touched flag.
-       Overwritten fields are written only if the basket is still untouched.
+     - A correction is the check access of a scrub pass. It enters the update pipeline and compares the row with
+       the recomputed values plus the capture row, which holds every change formed after its leg's read, so a
+       change that arrived meanwhile stays in the row.
      - scrub::test_traffic_and_swap, scrub::test_walk_during_recompute, bank::test_corrections_race_updates,
-       top::WeightSwapMidBurstTest
+       bank::test_capture_merge_window, top::WeightSwapMidBurstTest, top_scrub::ScrubCorrectionTest
    * - R7
      - Frame F was killed while the twin's tick on the same ETF leg waited. The twin's walk was queued before F's
        undo, and the undo overwrote the newer ETF price.
@@ -169,13 +170,14 @@ Second review
      - slice::test_suspect_and_snapshots, tracker::test_gap_inhibit. No test yet checks at the top level that no
        trigger leaves before the status walk.
    * - S6
-     - A large, active basket never finished its scrub or swap, because any update during the recompute forces a
+     - A large, active basket never finished its scrub or swap, because any update during the recompute forced a
        retry.
      - medium
-     - Open. The retry rule and its consequence are stated in the specification, and a swap should be run while the
-       market is closed.
-     - scrub::test_touched_retry, scrub::test_walk_during_recompute (the retry is counted). A swap held on one busy
-       basket is not yet covered.
+     - A scrub or swap is one pass per basket. Reads go through the leg pipelines in list order, changes formed
+       after a leg's read are captured beside the row, and one check access after a drain barrier compares and
+       corrects. A pass is retried only for a table command that can spoil it.
+     - top_scrub::LargestListSwapTest, top_scrub::SwapEveryBasketBurstTest, top_scrub::KillUndoAcrossReadTest,
+       scrub::test_ticks_during_pass, model ``leg_pipeline.m``
    * - S7
      - A leg ticked twice under one slot, and the slot was killed. The basket counted every tick, the leg's
        single undo took one off, and the killed slot kept blocking the basket until its release. Found by the
