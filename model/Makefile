@@ -7,8 +7,8 @@ CFLAGS ?= -O2 -mcx16
 MODELS := ab_protocol leg_pipeline
 BUILD := build
 
-# The pipeline model idles once its ticks are spent, so it checks progress as a liveness property instead
-FLAGS_leg_pipeline := --deadlock-detection off
+# The pipeline model restarts once it has drained, so a state that cannot change is a wedged pipeline
+FLAGS_leg_pipeline := --deadlock-detection stuttering --threads 4
 
 .PHONY: all clean
 .SECONDARY:
