@@ -4,7 +4,9 @@ module sng_venue_pipe
   import sng_pkg::*;
   import sng_frame_ctl_pkg::*;
 #(
-    parameter int unsigned VENUE = 0
+    parameter int unsigned VENUE = 0,
+    // Channels held; proofs run with fewer
+    parameter int unsigned CHANS = CHANNELS
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -69,45 +71,45 @@ module sng_venue_pipe
   } action_e;
 
   // Channel and lane state
-  chan_state_t [CHANNELS-1:0]                    chan_q;
-  chan_state_t [CHANNELS-1:0]                    chan_d;
-  logic        [     LPV-1:0][VERDICT_TABLE-1:0] known_q;
-  logic        [     LPV-1:0][VERDICT_TABLE-1:0] kill_q;
-  logic        [     LPV-1:0][       HOLD_W-1:0] age_q;
-  logic        [     LPV-1:0]                    open_q;
-  logic        [     LPV-1:0][      FRAME_W-1:0] open_frame_q;
-  logic        [     LPV-1:0]                    open_verdict_q;
-  logic        [     LPV-1:0][       IDLE_W-1:0] idle_q;
-  logic        [     LPV-1:0]                    slot_valid_q;
-  logic        [     LPV-1:0][      FRAME_W-1:0] slot_frame_q;
-  logic        [     LPV-1:0][       SLOT_W-1:0] slot_id_q;
-  logic                                          turn_q;
+  chan_state_t [ CHANS-1:0]                    chan_q;
+  chan_state_t [ CHANS-1:0]                    chan_d;
+  logic        [   LPV-1:0][VERDICT_TABLE-1:0] known_q;
+  logic        [   LPV-1:0][VERDICT_TABLE-1:0] kill_q;
+  logic        [   LPV-1:0][       HOLD_W-1:0] age_q;
+  logic        [   LPV-1:0]                    open_q;
+  logic        [   LPV-1:0][      FRAME_W-1:0] open_frame_q;
+  logic        [   LPV-1:0]                    open_verdict_q;
+  logic        [   LPV-1:0][       IDLE_W-1:0] idle_q;
+  logic        [   LPV-1:0]                    slot_valid_q;
+  logic        [   LPV-1:0][      FRAME_W-1:0] slot_frame_q;
+  logic        [   LPV-1:0][       SLOT_W-1:0] slot_id_q;
+  logic                                        turn_q;
 
   // Per-lane decision
-  action_e     [     LPV-1:0]                    action;
-  logic        [     LPV-1:0]                    known;
-  logic        [     LPV-1:0]                    killed;
-  logic        [     LPV-1:0]                    forwards;
-  logic        [     LPV-1:0]                    heartbeat;
-  logic        [     LPV-1:0]                    declares_gap;
-  logic        [     LPV-1:0]                    opening;
-  logic        [     LPV-1:0]                    new_slot;
-  logic        [     LPV-1:0]                    eligible;
-  logic        [     LPV-1:0]                    grant;
-  logic        [     LPV-1:0]                    close_now;
-  logic        [     LPV-1:0]                    same_cycle_verdict;
-  logic                                          stage_free;
+  action_e     [   LPV-1:0]                    action;
+  logic        [   LPV-1:0]                    known;
+  logic        [   LPV-1:0]                    killed;
+  logic        [   LPV-1:0]                    forwards;
+  logic        [   LPV-1:0]                    heartbeat;
+  logic        [   LPV-1:0]                    declares_gap;
+  logic        [   LPV-1:0]                    opening;
+  logic        [   LPV-1:0]                    new_slot;
+  logic        [   LPV-1:0]                    eligible;
+  logic        [   LPV-1:0]                    grant;
+  logic        [   LPV-1:0]                    close_now;
+  logic        [   LPV-1:0]                    same_cycle_verdict;
+  logic                                        stage_free;
 
   // Granted record; its lane and first-record flag are implied by the lane index and the open frame
-  logic                                          sel;
+  logic                                        sel;
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_rec_t                                     rec;
+  lane_rec_t                                   rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  CHAN_W-1:0]                    rec_channel;
-  logic        [  LANE_W-1:0]                    rec_lane;
-  logic                                          accept;
-  logic                                          forward;
-  slice_rec_t                                    fwd_d;
+  logic        [CHAN_W-1:0]                    rec_channel;
+  logic        [LANE_W-1:0]                    rec_lane;
+  logic                                        accept;
+  logic                                        forward;
+  slice_rec_t                                  fwd_d;
 
   function automatic logic [LANE_W-1:0] lane_id(input int unsigned index);
     return LANE_W'(VENUE * LPV + index);
@@ -125,7 +127,7 @@ module sng_venue_pipe
     stage_free = !fwd_valid || fwd_ready;
     for (int x = 0; x < LPV; x++) begin
       ci = head[x].body.channel[CHAN_W-1:0];
-      in_range = head[x].body.channel < CHANNEL_W'(CHANNELS);
+      in_range = head[x].body.channel < CHANNEL_W'(CHANS);
       own = chan_q[ci].owned && chan_q[ci].owner_lane == lane_id(x) &&
           chan_q[ci].owner_frame == head[x].frame;
       hold_done = age_q[x] >= gap_hold;
@@ -215,7 +217,7 @@ module sng_venue_pipe
       end
     end
 
-    for (int c = 0; c < CHANNELS; c++) begin
+    for (int c = 0; c < CHANS; c++) begin
       for (int y = 0; y < LPV; y++) begin
         if (verdict_valid[y] && chan_d[c].owned && chan_d[c].owner_lane == lane_id(
                 y
@@ -241,7 +243,7 @@ module sng_venue_pipe
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < CHANNELS; c++) begin
+      for (int c = 0; c < CHANS; c++) begin
         chan_q[c] <= '0;
       end
     end else begin
