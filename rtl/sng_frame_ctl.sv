@@ -5,7 +5,10 @@ module sng_frame_ctl
   import sng_frame_ctl_pkg::*;
 #(
     parameter int unsigned                     DRAIN_SOURCES = 1,
-    parameter logic        [DRAIN_SOURCES-1:0] SWEEP_UNITS   = '0
+    parameter logic        [DRAIN_SOURCES-1:0] SWEEP_UNITS   = '0,
+    // Cycles between epoch advances, a power of two, and tags held; proofs run with fewer
+    parameter int unsigned                     EPOCH_CYCLES  = EPOCH_PERIOD,
+    parameter int unsigned                     TAG_COUNT     = TAGS
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +32,7 @@ module sng_frame_ctl
 
   localparam int unsigned TAG_W_LOCAL = $clog2(TAGS);
   localparam logic [EPOCH_W-1:0] WINDOW_FULL = EPOCH_W'(EPOCHS - 1);
+  localparam int unsigned TIMER_W = $clog2(EPOCH_CYCLES);
 
   typedef enum logic [2:0] {
     TAG_IDLE,
@@ -55,7 +59,7 @@ module sng_frame_ctl
   // Epochs
   logic        [      EPOCH_W-1:0]                          epoch_q;
   logic        [      EPOCH_W-1:0]                          oldest_q;
-  logic        [EPOCH_TIMER_W-1:0]                          timer_q;
+  logic        [      TIMER_W-1:0]                          timer_q;
   logic        [       EPOCHS-1:0]                          busy_all;
   logic        [       EPOCHS-1:0]                          drained;
   logic                                                     window_full;
@@ -74,14 +78,14 @@ module sng_frame_ctl
   logic                                                     several_free;
 
   // Tags
-  tag_state_e  [         TAGS-1:0]                          tag_q;
-  logic        [         TAGS-1:0][FRAME_W-TAG_FRAME_W-1:0] tag_high_q;
-  logic        [         TAGS-1:0]                          tag_verdict_q;
-  logic        [         TAGS-1:0]                          tag_kill_q;
-  logic        [         TAGS-1:0]                          tag_closed_q;
-  logic        [         TAGS-1:0]                          tag_trig_q;
-  logic        [         TAGS-1:0][            EPOCH_W-1:0] tag_wait_q;
-  logic        [         TAGS-1:0]                          tag_ready;
+  tag_state_e  [    TAG_COUNT-1:0]                          tag_q;
+  logic        [    TAG_COUNT-1:0][FRAME_W-TAG_FRAME_W-1:0] tag_high_q;
+  logic        [    TAG_COUNT-1:0]                          tag_verdict_q;
+  logic        [    TAG_COUNT-1:0]                          tag_kill_q;
+  logic        [    TAG_COUNT-1:0]                          tag_closed_q;
+  logic        [    TAG_COUNT-1:0]                          tag_trig_q;
+  logic        [    TAG_COUNT-1:0][            EPOCH_W-1:0] tag_wait_q;
+  logic        [    TAG_COUNT-1:0]                          tag_ready;
   logic                                                     pick_valid;
   logic        [  TAG_W_LOCAL-1:0]                          pick;
   logic                                                     msg_valid_q;
@@ -235,7 +239,7 @@ module sng_frame_ctl
     logic [TAG_FRAME_W-1:0] index;
 
     if (!rst_n) begin
-      tag_q <= {TAGS{TAG_IDLE}};
+      tag_q <= {TAG_COUNT{TAG_IDLE}};
       tag_high_q <= '0;
       tag_verdict_q <= '0;
       tag_kill_q <= '0;
@@ -243,7 +247,7 @@ module sng_frame_ctl
       tag_trig_q <= '0;
       tag_wait_q <= '0;
     end else begin
-      for (int t = 0; t < TAGS; t++) begin
+      for (int t = 0; t < TAG_COUNT; t++) begin
         lane  = 32'(t) / TAG_FRAMES;
         index = TAG_FRAME_W'(t);
 
@@ -304,7 +308,8 @@ module sng_frame_ctl
   end
 
   always_comb begin
-    for (int t = 0; t < TAGS; t++) begin
+    ctl_state.tag_busy = '0;
+    for (int t = 0; t < TAG_COUNT; t++) begin
       ctl_state.tag_busy[t/TAG_FRAMES][t%TAG_FRAMES] = tag_q[t] != TAG_IDLE;
       tag_ready[t] = tag_q[t] == TAG_READY;
     end
@@ -314,7 +319,7 @@ module sng_frame_ctl
   always_comb begin
     pick_valid = 1'b0;
     pick = '0;
-    for (int t = TAGS - 1; t >= 0; t--) begin
+    for (int t = TAG_COUNT - 1; t >= 0; t--) begin
       if (tag_ready[t]) begin
         pick_valid = 1'b1;
         pick = TAG_W_LOCAL'(t);
