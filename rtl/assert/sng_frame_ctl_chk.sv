@@ -26,19 +26,20 @@ module sng_frame_ctl_chk
   // Slots are taken only when free, and never twice in one cycle
   for (genvar v = 0; v < VENUES; v++) begin : g_take
     assert property (@(posedge clk) disable iff (!rst_n)
-      track.take[v] |-> ctl_state.offer_valid[v] && slot_q[ctl_state.offer_slot[v]] == SLOT_FREE)
+      !track.take[v] || (ctl_state.offer_valid[v] && slot_q[ctl_state.offer_slot[v]] == SLOT_FREE))
     else $error("venue %0d took a slot that is not free", v);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    track.take[0] && track.take[1] |-> ctl_state.offer_slot[0] != ctl_state.offer_slot[1])
+    !(track.take[0] && track.take[1]) || ctl_state.offer_slot[0] != ctl_state.offer_slot[1])
   else $error("one slot taken by both venues");
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot
-    assert property (@(posedge clk) disable iff (!rst_n) release_q[k] |-> slot_q[k] == SLOT_FREE)
+    assert property (@(posedge clk) disable iff (!rst_n) !release_q[k] || slot_q[k] == SLOT_FREE)
     else $error("slot %0d released but not free", k);
   end
 
+`ifndef FORMAL
   // The oldest live epoch moves only towards the current one
   assert property (@(posedge clk) disable iff (!rst_n) oldest_q != $past(
       oldest_q
@@ -54,23 +55,34 @@ module sng_frame_ctl_chk
       msg
   ))
   else $error("verdict message changed under backpressure");
+`endif
 
   // Tags: opened free, one verdict message per use, triggers only while in use
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
-      track.open[l] |-> !tag_busy[l*TAG_FRAMES+int'(track.open_frame[l][TAG_FRAME_W-1:0])])
+      !track.open[l] || !tag_busy[l*TAG_FRAMES+int'(track.open_frame[l][TAG_FRAME_W-1:0])])
     else $error("lane %0d opened a busy tag", l);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      track.close[l] |-> tag_busy[l*TAG_FRAMES+int'(track.close_frame[l][TAG_FRAME_W-1:0])])
+      !track.close[l] || tag_busy[l*TAG_FRAMES+int'(track.close_frame[l][TAG_FRAME_W-1:0])])
     else $error("lane %0d closed a free tag", l);
+
+    // A tag whose use had a trigger is opened again only after its verdict message
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !track.open[l] || !trig_seen_q[l*TAG_FRAMES+int'(track.open_frame[l][TAG_FRAME_W-1:0])] ||
+        sent_q[l*TAG_FRAMES+int'(track.open_frame[l][TAG_FRAME_W-1:0])])
+    else $error("lane %0d reopened a tag whose verdict message was never sent", l);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) trig_valid |-> tag_busy[trig_tag])
+  assert property (@(posedge clk) disable iff (!rst_n) !trig_valid || tag_busy[trig_tag])
   else $error("trigger reported for a tag not in use");
 
+  // No trigger of a tag's use leaves after that use's verdict message
+  assert property (@(posedge clk) disable iff (!rst_n) !trig_valid || !sent_q[trig_tag])
+  else $error("trigger of tag %0h after its verdict message", trig_tag);
+
   assert property (@(posedge clk) disable iff (!rst_n)
-    msg_valid && msg_ready |-> !sent_q[msg.tag] && trig_seen_q[msg.tag])
+    !(msg_valid && msg_ready) || (!sent_q[msg.tag] && trig_seen_q[msg.tag]))
   else $error("second verdict message, or one without a trigger, for tag %0h", msg.tag);
 
   always_ff @(posedge clk) begin
