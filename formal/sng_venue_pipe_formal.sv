@@ -1,0 +1,179 @@
+// Sequencer proof harness
+
+module sng_venue_pipe_formal
+  import sng_pkg::*;
+  import sng_frame_ctl_pkg::*;
+#(
+    parameter int unsigned PROOF_CHANNELS = 2,
+    parameter int unsigned PROOF_SEQS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic      [LANES_PER_VENUE-1:0]              head_valid,
+    input lane_rec_t [LANES_PER_VENUE-1:0]              head,
+    input logic      [LANES_PER_VENUE-1:0][SLICE_W-1:0] head_slice,
+    input logic      [LANES_PER_VENUE-1:0]              verdict_valid,
+    input verdict_t  [LANES_PER_VENUE-1:0]              verdict,
+
+    input logic                                       fwd_ready,
+    input logic [        EPOCH_W-1:0]                 epoch,
+    input logic [LANES_PER_VENUE-1:0][TAG_FRAMES-1:0] tag_busy,
+    input logic                                       offer_valid,
+    input logic [         SLOT_W-1:0]                 offer_slot,
+    input logic                                       note_ready
+);
+
+  localparam int unsigned LPV = LANES_PER_VENUE;
+
+  logic        [    LPV-1:0]                     head_ready;
+  logic                                          fwd_valid;
+  slice_rec_t                                    fwd;
+  logic        [SLICE_W-1:0]                     fwd_slice;
+  logic        [    LPV-1:0]                     tag_open;
+  logic        [    LPV-1:0][       FRAME_W-1:0] tag_open_frame;
+  logic        [    LPV-1:0]                     tag_open_verdict;
+  logic        [    LPV-1:0]                     tag_open_kill;
+  logic        [    LPV-1:0]                     tag_close;
+  logic        [    LPV-1:0][       FRAME_W-1:0] tag_close_frame;
+  logic                                          take;
+  logic        [ LANE_W-1:0]                     take_lane;
+  logic        [FRAME_W-1:0]                     take_frame;
+  logic                                          note_valid;
+  gap_note_t                                     note;
+  logic        [ EPOCHS-1:0]                     busy;
+  logic        [    LPV-1:0][EV_TRACK_COUNT-1:0] lane_events;
+  chan_state_t                                   host_view;
+
+  logic                                          started_q = 1'b0;
+  logic        [    LPV-1:0]                     waiting_q;
+  lane_rec_t   [    LPV-1:0]                     held_q;
+  logic        [    LPV-1:0]                     seen_head_q;
+  logic        [    LPV-1:0][       FRAME_W-1:0] head_frame_q;
+  logic        [    LPV-1:0][       FRAME_W-1:0] verdict_next_q;
+
+  sng_venue_pipe #(
+      .VENUE(0),
+      .CHANS(PROOF_CHANNELS)
+  ) u_pipe (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (1'b1),
+      .gap_hold        (HOLD_W'(2)),
+      .head_valid      (head_valid),
+      .head_ready      (head_ready),
+      .head            (head),
+      .head_slice      (head_slice),
+      .verdict_valid   (verdict_valid),
+      .verdict         (verdict),
+      .fwd_valid       (fwd_valid),
+      .fwd_ready       (fwd_ready),
+      .fwd             (fwd),
+      .fwd_slice       (fwd_slice),
+      .epoch           (epoch),
+      .tag_busy        (tag_busy),
+      .offer_valid     (offer_valid),
+      .offer_slot      (offer_slot),
+      .tag_open        (tag_open),
+      .tag_open_frame  (tag_open_frame),
+      .tag_open_verdict(tag_open_verdict),
+      .tag_open_kill   (tag_open_kill),
+      .tag_close       (tag_close),
+      .tag_close_frame (tag_close_frame),
+      .take            (take),
+      .take_lane       (take_lane),
+      .take_frame      (take_frame),
+      .note_valid      (note_valid),
+      .note_ready      (note_ready),
+      .note            (note),
+      .busy            (busy),
+      .lane_events     (lane_events),
+      .host_channel    ('0),
+      .host_write      (1'b0),
+      .host_seq        ('0),
+      .host_sync       (1'b0),
+      .host_view       (host_view)
+  );
+
+  // Start in reset, then stay out of it
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (started_q ? rst_n : !rst_n);
+  end
+
+  // Follow each lane's head and verdict order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      held_q <= '0;
+      seen_head_q <= '0;
+      head_frame_q <= '0;
+      verdict_next_q <= '0;
+    end else begin
+      for (int x = 0; x < LPV; x++) begin
+        waiting_q[x] <= head_valid[x] && !head_ready[x];
+        held_q[x] <= head[x];
+        if (head_valid[x]) begin
+          seen_head_q[x]  <= 1'b1;
+          head_frame_q[x] <= head[x].frame;
+        end
+        if (verdict_valid[x]) begin
+          verdict_next_q[x] <= verdict[x].frame + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Lanes behave as FIFO outputs of a parser: a waiting head holds, frames count up by one from 0,
+  // verdicts come once per frame in frame order, and sequence numbers stay small
+  always_comb begin
+    for (int x = 0; x < LPV; x++) begin
+      if (started_q && rst_n) begin
+        if (waiting_q[x]) begin
+          assume (head_valid[x] && head[x] == held_q[x]);
+        end
+        if (head_valid[x]) begin
+          assume (head[x].body.channel < CHANNEL_W'(PROOF_CHANNELS));
+          assume (head[x].body.seq < SEQ_W'(PROOF_SEQS));
+          assume (head[x].lane == LANE_W'(x));
+          if (seen_head_q[x]) begin
+            assume (head[x].frame == head_frame_q[x] || head[x].frame == head_frame_q[x] + 1'b1);
+          end else begin
+            assume (head[x].frame == '0);
+          end
+        end
+        if (verdict_valid[x]) begin
+          assume (verdict[x].frame == verdict_next_q[x]);
+          assume (verdict[x].lane == LANE_W'(x));
+        end
+      end
+    end
+  end
+
+  // Reach a duplicate, a declared gap and a record applied again after its first copy was killed
+  logic [LPV-1:0] killed_once_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      killed_once_q <= '0;
+    end else begin
+      for (int x = 0; x < LPV; x++) begin
+        if (verdict_valid[x] && verdict[x].kill) begin
+          killed_once_q[x] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_n) begin
+      cover (lane_events[0][EV_TRACK_DUPLICATE] || lane_events[1][EV_TRACK_DUPLICATE]);
+      cover (lane_events[0][EV_TRACK_GAP] || lane_events[1][EV_TRACK_GAP]);
+      cover (killed_once_q[0] && lane_events[1][EV_TRACK_APPLIED] && u_pipe.chan_q[0].committed != '0);
+    end
+  end
+
+endmodule
