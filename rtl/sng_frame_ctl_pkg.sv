@@ -10,7 +10,6 @@ package sng_frame_ctl_pkg;
   localparam int unsigned VERDICT_TABLE_W = $clog2(VERDICT_TABLE);
   localparam int unsigned LANES_PER_VENUE = LANES / VENUES;
   localparam int unsigned EPOCH_PERIOD = 32;
-  localparam int unsigned EPOCH_TIMER_W = $clog2(EPOCH_PERIOD);
   localparam int unsigned SLICE_QUEUE_DEPTH = 4;
   localparam int unsigned HOLD_W = 16;
 
