@@ -37,5 +37,17 @@ Open design points
   pattern).
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
-- The formal proofs of the crossbar are at small sizes (4 by 4 for the matching and the wait bound, 2 by 2 for the
-  pool); the 8 by 8 wait bound of the checker is argued by hand and checked in simulation only.
+- The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks. The 8
+  by 8 wait bound of the checker (259 cycles) gave no answer in 40 minutes of PDR, so it is argued by hand and
+  checked in simulation only.
+- The sequencer proof is bounded at 14 cycles. It runs one venue pipe with two channels, sequence numbers below 8,
+  a gap hold of 2 cycles and no host writes.
+- The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
+  and one frame of the lane open at a time.
+- The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
+  carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
+- In a weight swap, a slot returned by a read may be released before the check. The leg pipeline model needs the
+  release to clear that slot from the open pass (the read's slot and the capture row's count change), or the check
+  sets a count and mask bit on a free slot. The specification does not state this yet.
+- During a weight swap an undo can reach the rebuilding basket without a count for its slot, because its tick walked
+  in the old weight set. The count then goes below 0 until the check. The specification does not state this yet.
