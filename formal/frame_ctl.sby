@@ -3,6 +3,7 @@ prove
 reach
 
 [options]
+timeout 300
 prove: mode prove
 reach: mode cover
 reach: depth 24

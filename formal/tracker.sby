@@ -3,6 +3,7 @@ prove
 reach
 
 [options]
+timeout 300
 prove: mode bmc
 prove: depth 14
 reach: mode cover

@@ -4,6 +4,7 @@ matching8
 wait
 
 [options]
+timeout 300
 mode prove
 
 [engines]
