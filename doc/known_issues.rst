@@ -27,14 +27,20 @@ Missed targets and checks not run
 Open design points
 ------------------
 
-- A large basket under steady traffic may never finish a scrub or a weight swap, because any update to the basket
-  during its recompute forces a retry (design review S6). During a swap the basket stays marked rebuilding and
-  cannot trigger.
-- The symbol lookup keeps two copies of each cuckoo way so that host updates never delay a lookup. This doubles the
-  lookup memory.
-- Inputs of the crossbar held back by one blocked bank can fill the shared pool up to their caps, after which the
-  other inputs run on their reserved entries alone (0.505 of the full rate in the crossbar bench's half-on-one-bank
-  pattern).
+- A table command accepted after a scrub pass has sent its check, and before the bank has answered it, does not abort
+  the pass. The check carries values read before the command, so a spoiling command in that window is corrected only
+  by the basket's next pass.
+- The scrub bench checks the scrubber against Python models of the slices' read ports and the banks' capture rows.
+  The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
+- A scrub pass's drain barrier also waits for a frame that is still arriving on a lane. In the top_scrub bench
+  (SlowFrameDuringPassesTest), a committed frame of 41 records on a leg in no basket, sent at one beat every 16
+  cycles, held the pass of an empty basket open for 1,288 cycles, where such a pass otherwise takes 40 to 120. In the
+  R14 case (SwapSpeculativeLegTest) the rebuild's check therefore lands after the long frame's kill. Under line-rate
+  traffic the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
+- The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
+  the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
+  Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
+  yet.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
 - The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks. The 8

@@ -54,14 +54,15 @@ GAP_NOTE = Layout(("channel", 7), ("epoch", 16))
 WALK = Layout(
     ("kind", 2), ("leg", 12), ("row1", 13), ("count1", 11), ("row0", 13), ("count0", 11),
     ("d_bid", 33, True), ("d_ask", 33, True), ("etf_bid", 32, True), ("etf_ask", 32, True),
-    ("fresh", 2), ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1))
+    ("fresh", 2), ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1),
+    ("mark", 1), ("mark_pass", 4))
 UPD = Layout(
     ("kind", 2), ("basket", 10), ("etf", 1), ("prod_bid", 65, True), ("prod_ask", 65, True),
     ("raw_bid", 32, True), ("raw_ask", 32, True), ("cov", 33, True), ("crit", 2, True),
-    ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1))
+    ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1), ("mark", 1), ("mark_pass", 4))
 HOST_REQ = Layout(("op", 2), ("table", 4), ("addr", 16), ("wdata", 192))
 HOST_RSP = Layout(("error", 1), ("rdata", 192))
-LEG_VIEW = Layout(("bid", 32, True), ("ask", 32, True), ("counted_fresh", 1), ("speculative", 1))
+LEG_VIEW = Layout(("bid", 32, True), ("ask", 32, True), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
 LEG_CFG = Layout(
     ("venue", 1), ("channel", 6), ("band", 32), ("stale_limit", 16),
     ("row1", 13), ("count1", 11), ("row0", 13), ("count0", 11))
@@ -251,6 +252,37 @@ class LegModel:
         state, verdict, walk = self.apply(record, now=now)
         self.state[record.leg] = state
         return verdict, walk
+
+
+class PassModel:
+    """Scrub pass cursor of one slice: walks formed after a read of a leg at or above theirs are marked."""
+
+    def __init__(self):
+        self.open = False
+        self.number = 0
+        self.cursor = None
+
+    def start(self, number):
+        self.open, self.number, self.cursor = True, number, None
+
+    def close(self):
+        self.open, self.cursor = False, None
+
+    def read(self, leg):
+        if self.open and leg < LEGS:
+            self.cursor = leg if self.cursor is None else max(self.cursor, leg)
+
+    def mark(self, leg):
+        """Expected (mark, mark_pass) of a walk of this leg formed now."""
+        if self.open and self.cursor is not None and leg <= self.cursor:
+            return 1, self.number
+        return 0, 0
+
+
+def view_of(state, slot=None):
+    """Scrub view of a leg: the buffered state with its slot, or the committed one."""
+    return dict(bid=state.bid, ask=state.ask, counted_fresh=state.counted_fresh,
+                speculative=int(slot is not None), slot=slot or 0)
 
 
 class Lists:
