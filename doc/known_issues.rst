@@ -46,7 +46,7 @@ Open design points
 - The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks. The 8
   by 8 wait bound of the checker (259 cycles) gave no answer in 40 minutes of PDR, so it is argued by hand and
   checked in simulation only.
-- The sequencer proof is bounded at 14 cycles. It runs one venue pipe with two channels, sequence numbers below 8,
+- The sequencer proof is bounded at 18 cycles. It runs one venue pipe with two channels, sequence numbers below 8,
   a gap hold of 2 cycles and no host writes.
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
   and one frame of the lane open at a time.

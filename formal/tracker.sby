@@ -5,9 +5,9 @@ reach
 [options]
 timeout 300
 prove: mode bmc
-prove: depth 14
+prove: depth 18
 reach: mode cover
-reach: depth 14
+reach: depth 18
 
 [engines]
 smtbmc bitwuzla
