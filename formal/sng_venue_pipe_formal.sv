@@ -139,6 +139,8 @@ module sng_venue_pipe_formal
           assume (head[x].body.channel < CHANNEL_W'(PROOF_CHANNELS));
           assume (head[x].body.seq < SEQ_W'(PROOF_SEQS));
           assume (head[x].lane == LANE_W'(x));
+          // A record's frame has no verdict yet or one of the last 64, as the lane FIFO holds 64 records
+          assume (FRAME_W'(verdict_next_q[x] - head[x].frame) <= FRAME_W'(LANE_FIFO_DEPTH));
           if (seen_head_q[x]) begin
             assume (head[x].frame == head_frame_q[x] || head[x].frame == head_frame_q[x] + 1'b1);
           end else begin
