@@ -43,9 +43,10 @@ Open design points
   yet.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
-- The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks. The 8
-  by 8 wait bound of the checker (259 cycles) gave no answer in 40 minutes of PDR, so it is argued by hand and
-  checked in simulation only.
+- The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks in
+  ``make formal``. Run by hand, the checker's wait bound took 7.4 minutes of PDR at 5 by 5 (64 cycles), too long for
+  ``make formal``, and gave no answer in 40 minutes at 8 by 8 (259 cycles). The 8 by 8 bound is therefore argued by
+  hand and checked in simulation only.
 - The sequencer proof is bounded at 18 cycles. It runs one venue pipe with two channels, sequence numbers below 8,
   a gap hold of 2 cycles and no host writes.
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
