@@ -50,7 +50,7 @@ Open design points
 - The sequencer proof is bounded at 18 cycles. It runs one venue pipe with two channels, sequence numbers below 8,
   a gap hold of 2 cycles and no host writes.
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
-  and one frame of the lane open at a time.
+  and at most one closed frame waiting for its verdict behind the open one.
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
 - In a weight swap, a slot returned by a read may be released before the check. The leg pipeline model needs the

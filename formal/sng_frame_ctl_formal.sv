@@ -75,12 +75,14 @@ module sng_frame_ctl_formal
       .trig_sent  (trig_sent)
   );
 
-  // Lane state of the abstract sequencer: one frame in use at a time
+  // Lane state of the abstract sequencer: the frame in use and one closed frame still without its verdict
   logic                                             started_q = 1'b0;
   logic          [PROOF_LANES-1:0]                  use_q;
   logic          [PROOF_LANES-1:0]                  closed_q;
   logic          [PROOF_LANES-1:0]                  judged_q;
   logic          [PROOF_LANES-1:0][    FRAME_W-1:0] frame_q;
+  logic          [PROOF_LANES-1:0]                  older_q;
+  logic          [PROOF_LANES-1:0][    FRAME_W-1:0] older_frame_q;
   logic          [PROOF_LANES-1:0][            1:0] recent_q;
   logic          [PROOF_LANES-1:0][TAG_FRAME_W-1:0] recent_tag_q;
   logic          [       TAGS-1:0]                  busy_q;
@@ -130,7 +132,7 @@ module sng_frame_ctl_formal
       assign verdict[l].valid = verdict_go[l];
       assign verdict[l].data = '{
               lane: LANE_W'(l),
-              frame: open_go[l] ? open_frame[l] : frame_q[l],
+              frame: older_q[l] ? older_frame_q[l] : open_go[l] ? open_frame[l] : frame_q[l],
               kill: verdict_kill[l],
               reason: verdict_kill[l] ? VR_FCS : VR_COMMIT
           };
@@ -140,12 +142,14 @@ module sng_frame_ctl_formal
     end
   end
 
-  // Frames open on a tag that was free, close once, and get one verdict each
+  // Frames open on a tag that was free, close once, and get one verdict each, in frame order
   always_comb begin
     for (int l = 0; l < PROOF_LANES; l++) begin
       if (started_q && rst_n) begin
         if (open_go[l]) begin
-          assume (!use_q[l] || (closed_q[l] && judged_q[l]));
+          assume (!use_q[l] || closed_q[l]);
+          assume (!(older_q[l] && use_q[l] && !judged_q[l]));
+          assume (!open_known[l] || !(older_q[l] || (use_q[l] && !judged_q[l])));
           assume (!busy_q[tag_of(l, open_frame[l])]);
           assume (open_frame[l][TAG_FRAME_W-1:0] < TAG_FRAME_W'(PROOF_TAGS));
           assume (recent_q[l] == '0 || recent_tag_q[l] != open_frame[l][TAG_FRAME_W-1:0]);
@@ -154,7 +158,8 @@ module sng_frame_ctl_formal
           assume (use_q[l] && !closed_q[l] && !open_go[l]);
         end
         if (verdict_go[l]) begin
-          assume (open_go[l] ? !open_known[l] : (use_q[l] && !judged_q[l]));
+          assume (older_q[l] || (open_go[l] ? !open_known[l] && !(use_q[l] && !judged_q[l]) :
+                                  (use_q[l] && !judged_q[l])));
         end
       end else begin
         assume (!open_go[l] && !close_go[l] && !verdict_go[l]);
@@ -168,6 +173,8 @@ module sng_frame_ctl_formal
       closed_q <= '0;
       judged_q <= '0;
       frame_q <= '0;
+      older_q <= '0;
+      older_frame_q <= '0;
       recent_q <= '0;
       recent_tag_q <= '0;
       busy_q <= '0;
@@ -176,17 +183,25 @@ module sng_frame_ctl_formal
       busy_q <= tag_busy;
       for (int l = 0; l < PROOF_LANES; l++) begin
         recent_q[l] <= {recent_q[l][0], open_go[l]};
+        if (verdict_go[l] && older_q[l]) begin
+          older_q[l] <= 1'b0;
+        end
         if (open_go[l]) begin
+          // A closed frame still without its verdict waits behind the new one
+          if (use_q[l] && !judged_q[l]) begin
+            older_q[l] <= 1'b1;
+            older_frame_q[l] <= frame_q[l];
+          end
           use_q[l] <= 1'b1;
           closed_q[l] <= 1'b0;
-          judged_q[l] <= open_known[l] || verdict_go[l];
+          judged_q[l] <= open_known[l] || (verdict_go[l] && !older_q[l]);
           frame_q[l] <= open_frame[l];
           recent_tag_q[l] <= open_frame[l][TAG_FRAME_W-1:0];
         end else begin
           if (close_go[l]) begin
             closed_q[l] <= 1'b1;
           end
-          if (verdict_go[l]) begin
+          if (verdict_go[l] && !older_q[l]) begin
             judged_q[l] <= 1'b1;
           end
         end
@@ -266,7 +281,7 @@ module sng_frame_ctl_formal
     end
   end
 
-  // Reach a message, and a tag used again after its message
+  // Reach a message, a tag used again after its message, and a late kill of a closed frame
   logic [TAGS-1:0] messaged_q;
 
   always_ff @(posedge clk) begin
@@ -281,6 +296,7 @@ module sng_frame_ctl_formal
     if (started_q && rst_n) begin
       cover (verdict_msg.valid && msg_ready);
       cover (open_go[0] && messaged_q[tag_of(0, open_frame[0])]);
+      cover (verdict_go[0] && older_q[0] && verdict_kill[0]);
     end
   end
 
