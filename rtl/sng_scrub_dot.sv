@@ -20,6 +20,7 @@ module sng_scrub_dot
     input  logic         [      SLICES-1:0] leg_req_ready,
     input  logic         [      SLICES-1:0] leg_rsp_valid,
     input  leg_view_t    [      SLICES-1:0] leg_rsp,
+    input  logic         [       SLOTS-1:0] slot_clear,
     output logic                            done,
     output logic                            order_error,
     output scrub_sum_t                      result
@@ -278,7 +279,10 @@ module sng_scrub_dot
   // Register the term with its leg, swapping the prices of a short leg (never of the ETF entry)
   logic                          s0_valid_q;
   scrub_term_t                   s0_term_q;
+  // The slot fields of a view are counted on arrival, not here
+  /* verilator lint_off UNUSEDSIGNAL */
   leg_view_t                     s0_view_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [PRICE_EXT_W-1:0] bid_side_q;
   logic signed [PRICE_EXT_W-1:0] ask_side_q;
   scrub_term_t                   picked_term;
@@ -327,8 +331,6 @@ module sng_scrub_dot
   typedef struct packed {
     logic                      etf;
     logic                      bad;
-    logic                      speculative;
-    logic [SLOT_W-1:0]         slot;
     logic [WEIGHT_W-1:0]       coverage;
     logic signed [PRICE_W-1:0] bid;
     logic signed [PRICE_W-1:0] ask;
@@ -339,11 +341,9 @@ module sng_scrub_dot
   side_t                  side_in;
 
   always_comb begin
-    side_in.etf         = s0_term_q.etf;
-    side_in.bad         = (s0_term_q.critical || s0_term_q.etf) && !s0_view_q.counted_fresh;
-    side_in.speculative = s0_view_q.speculative;
-    side_in.slot        = s0_view_q.slot;
-    side_in.coverage    = '0;
+    side_in.etf      = s0_term_q.etf;
+    side_in.bad      = (s0_term_q.critical || s0_term_q.etf) && !s0_view_q.counted_fresh;
+    side_in.coverage = '0;
     if (!s0_term_q.etf && s0_view_q.counted_fresh) begin
       side_in.coverage = s0_term_q.weight[WEIGHT_W-1] ? WEIGHT_W'(-s0_term_q.weight) : s0_term_q.weight;
     end
@@ -418,7 +418,6 @@ module sng_scrub_dot
       result.etf_scaled_ask <= '0;
       result.etf_raw_bid    <= '0;
       result.etf_raw_ask    <= '0;
-      slot_count_q          <= '0;
     end else begin
       bid_low_q   <= bid_low_sum[ACC_HALF_W-1:0];
       bid_carry_q <= bid_low_sum[ACC_HALF_W];
@@ -429,15 +428,36 @@ module sng_scrub_dot
       if (term_valid) begin
         result.coverage     <= result.coverage + COV_W'(side.coverage);
         result.bad_critical <= result.bad_critical + CRIT_W'(side.bad);
-        if (side.speculative) begin
-          slot_count_q[side.slot] <= slot_count_q[side.slot] + 1'b1;
-        end
         if (side.etf) begin
           result.etf_scaled_bid <= SCALED_W'(bid_product);
           result.etf_scaled_ask <= SCALED_W'(ask_product);
           result.etf_raw_bid    <= side.bid;
           result.etf_raw_ask    <= side.ask;
         end
+      end
+    end
+  end
+
+  // Count speculative reads per slot as they are answered. A slot's count restarts when the slot is released,
+  // because reads of its earlier use are then void; the release arrives late enough that every read of that use
+  // has been answered, and too early for any read of the slot's next use.
+  logic [SLOTS-1:0][SLOT_CNT_W-1:0] slot_add;
+
+  always_comb begin
+    slot_add = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (leg_rsp_valid[slice] && leg_rsp[slice].speculative) begin
+        slot_add[leg_rsp[slice].slot] = slot_add[leg_rsp[slice].slot] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || begin_run) begin
+      slot_count_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_count_q[slot] <= slot_clear[slot] ? '0 : slot_count_q[slot] + slot_add[slot];
       end
     end
   end

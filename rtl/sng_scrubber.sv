@@ -109,6 +109,23 @@ module sng_scrubber
     end
   end
 
+  // Delay slot releases past the leg pipeline's read answer, so that a released slot's count drops only the reads
+  // of its earlier use
+  localparam int unsigned RELEASE_DELAY = 4;
+
+  logic [RELEASE_DELAY-1:0][SLOTS-1:0] release_q;
+  logic [        SLOTS-1:0]            slot_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= '0;
+    end else begin
+      release_q <= {release_q[RELEASE_DELAY-2:0], ctl.slot_release};
+    end
+  end
+
+  assign slot_clear = release_q[RELEASE_DELAY-1];
+
   // Recompute the basket
   logic                             dot_start;
   logic                             dot_stop;
@@ -144,6 +161,7 @@ module sng_scrubber
       .leg_req_ready(leg_req_ready),
       .leg_rsp_valid(leg_rsp_valid),
       .leg_rsp      (leg_rsp),
+      .slot_clear   (slot_clear),
       .done         (dot_done),
       .order_error  (dot_order_error),
       .result       (sum)
