@@ -236,6 +236,9 @@ module sng_accum_bank
   logic     [BASKET_W-1:0] pass_basket_q;
   logic     [  PASS_W-1:0] pass_q;
   capture_t                capture_q;
+  capture_t                capture_now;
+  logic     [   SLOTS-1:0] dropped_q;
+  logic     [   SLOTS-1:0] dropped_now;
   capture_t                next_capture;
   logic                    pass_match;
   logic                    capture_hit;
@@ -246,6 +249,19 @@ module sng_accum_bank
   assign capture_hit = pass_match && p1_op.mark.valid && (p1_op.mark.pass == pass_q);
   assign check_hit   = pass_match && (p1_op.pass == pass_q);
 
+  // Drop a released slot from the open pass. Its read count and count change belong to a slot that is free now, so
+  // the check counts only the changes made after the release.
+  assign dropped_now = dropped_q | ctl.slot_release;
+
+  always_comb begin
+    capture_now = capture_q;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (ctl.slot_release[slot]) begin
+        capture_now.slot_change[slot] = '0;
+      end
+    end
+  end
+
   sng_accum_update u_update (
       .op            (p1_op),
       .row_in        (current),
@@ -253,7 +269,8 @@ module sng_accum_bank
       .rebuilding_in (rebuilding[p1_row]),
       .capture_hit   (capture_hit),
       .check_hit     (check_hit),
-      .capture_in    (capture_q),
+      .capture_in    (capture_now),
+      .dropped_in    (dropped_now),
       .row_out       (next_row),
       .mask_out      (next_mask),
       .pending_out   (next_pending),
@@ -302,6 +319,19 @@ module sng_accum_bank
   always_ff @(posedge clk) begin
     if (p1_valid && advance) begin
       capture_q <= next_capture;
+    end else begin
+      capture_q <= capture_now;
+    end
+  end
+
+  // Forget the released slots at each open
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else if (p1_valid && advance && (p1_op.op == OP_OPEN)) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= dropped_now;
     end
   end
 

@@ -14,6 +14,7 @@ module sng_accum_update
     input  logic                 capture_hit,
     input  logic                 check_hit,
     input  capture_t             capture_in,
+    input  logic     [SLOTS-1:0] dropped_in,
     output acc_row_t             row_out,
     output logic     [SLOTS-1:0] mask_out,
     output logic     [SLOTS-1:0] pending_out,
@@ -154,10 +155,12 @@ module sng_accum_update
   capture_t             held_zero;
   acc_row_t             corrected;
   logic     [SLOTS-1:0] swap_mask;
+  logic     [SLOTS-1:0] read_dropped;
   logic                 etf_equal;
 
-  assign held_zero = '0;
-  assign held      = check_hit ? capture_in : held_zero;
+  assign held_zero    = '0;
+  assign held         = check_hit ? capture_in : held_zero;
+  assign read_dropped = check_hit ? dropped_in : '0;
 
   sng_csa_merge #(
       .WIDTH(ACC_W)
@@ -199,8 +202,8 @@ module sng_accum_update
     swap_mask            = mask_in;
     if (op.swap) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        corrected.slot_count[slot] = op.slot_count[slot] + held.slot_change[slot];
-        swap_mask[slot]            = mask_in[slot] || (corrected.slot_count[slot] != '0);
+        corrected.slot_count[slot] = (read_dropped[slot] ? '0 : op.slot_count[slot]) + held.slot_change[slot];
+        swap_mask[slot] = mask_in[slot] || (corrected.slot_count[slot] != '0);
       end
     end
   end

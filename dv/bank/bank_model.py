@@ -104,6 +104,7 @@ class BankModel:
         self.pass_number = 0
         self.capture = Capture()
         self.captured = 0
+        self.dropped = 0
 
     def row_of(self, basket):
         assert basket % BANKS == self.bank, f"basket {basket} is not in bank {self.bank}"
@@ -142,6 +143,7 @@ class BankModel:
             self.pass_basket = cmd["basket"]
             self.pass_number = cmd["pass"]
             self.capture = Capture()
+            self.dropped = 0
             if cmd.get("swap", 0):
                 row.rebuilding = True
             return None, {"op": op, "mismatch": 0}
@@ -149,8 +151,10 @@ class BankModel:
             self.capturing = False
             return None, {"op": op, "mismatch": 0}
         assert op == FIX_CHECK, f"unknown pass command {op}"
+        dropped = 0
         if self.capturing and cmd["basket"] == self.pass_basket and cmd["pass"] == self.pass_number:
             held = self.capture
+            dropped = self.dropped
         else:
             held = Capture()
         target_bid = to_unsigned(cmd["nav_bid"] + held.nav_bid, ACC_BITS)
@@ -172,6 +176,8 @@ class BankModel:
         if swap:
             given = slot_counts(cmd.get("slot_count", 0))
             for slot in range(SLOTS):
+                if (dropped >> slot) & 1:
+                    given[slot] = 0
                 row.counts[slot] = to_unsigned(given[slot] + held.slot_change[slot], SLOT_COUNT_BITS)
                 if row.counts[slot]:
                     row.mask |= 1 << slot
@@ -203,5 +209,11 @@ class BankModel:
         }
 
     def release(self, slots):
+        """Free slots in every mask, and drop them from the open pass: its check ignores their read counts and
+        counts only the changes made after the release."""
         for row in self.rows:
             row.mask &= ~slots
+        self.dropped |= slots
+        for slot in range(SLOTS):
+            if (slots >> slot) & 1:
+                self.capture.slot_change[slot] = 0
