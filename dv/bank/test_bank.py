@@ -782,3 +782,102 @@ async def test_eight_inputs_one_basket(dut):
         log(dut, f"round {rnd}: burst and check done {bench.cycle - start_cycle} cycles after the first update")
     await bench.read_all("final read")
     bench.running = False
+
+
+@cocotb.test()
+async def test_swap_slot_released_before_check(dut):
+    """A slot returned by a swap read and released before the check leaves no count and no mask bit."""
+    bench = await start(dut, 109)
+    rng = bench.rng
+    basket = basket_of(70)
+    slot = 5
+    for rnd in range(4):
+        number = rnd
+        bench.fix.queue.append(open_pass(basket, number, swap=1))
+        await bench.drain(f"round {rnd}: open")
+
+        # Add a marked change of the slot before the release
+        tick = random_update(rng, basket, spec=True, slot=slot, big=False, mark=marked(number))
+        tick["slot_first"] = 1
+        bench.upd.queue.append(tick)
+        await bench.drain(f"round {rnd}: marked tick")
+
+        # Release the slot while the pass is open
+        bench.release_request = 1 << slot
+        await bench.drain(f"round {rnd}: release")
+
+        # Reuse the slot after the release in odd rounds
+        reused = rnd % 2 == 1
+        if reused:
+            tick = random_update(rng, basket, spec=True, slot=slot, big=False, mark=marked(number))
+            tick["slot_first"] = 1
+            bench.upd.queue.append(tick)
+            await bench.drain(f"round {rnd}: tick after the release")
+
+        # Check with a read count of 1 on the released slot
+        counts = [0] * SLOTS
+        counts[slot] = 1
+        values = copy.deepcopy(bench.model.rows[70])
+        bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
+        bench.bg.queue.append({"op": BG_READ, "row": 70})
+        await bench.drain(f"round {rnd}: swap check")
+        row = bench.model.rows[70]
+        expected = 1 if reused else 0
+        log(dut, f"round {rnd}: count {row.counts[slot]}, mask {row.mask:08b}")
+        assert row.counts[slot] == expected, f"round {rnd}: count {row.counts[slot]}, expected {expected}"
+        assert ((row.mask >> slot) & 1) == expected, f"round {rnd}: mask {row.mask:08b}"
+
+        # Free the slot again before the next round
+        bench.release_request = 1 << slot
+        await bench.drain(f"round {rnd}: final release")
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_swap_undo_without_count(dut):
+    """An undo whose tick walked in the old weight set takes the rebuilding basket's count below 0 until the check."""
+    bench = await start(dut, 113)
+    rng = bench.rng
+    basket = basket_of(80)
+    slot = 2
+    wrapped = (1 << SLOT_COUNT_BITS) - 1
+    for rnd in range(4):
+        number = rnd
+        read_first = rnd % 2 == 0
+        release_first = rnd >= 2
+        bench.fix.queue.append(open_pass(basket, number, swap=1))
+        await bench.drain(f"round {rnd}: open")
+
+        # Undo the frame after the flip, marked when the leg was read first
+        undo = random_update(rng, basket, kind=UPD_UNDO, spec=True, slot=slot, big=False,
+                             mark=marked(number) if read_first else None)
+        undo["slot_first"] = 1
+        bench.upd.queue.append(undo)
+        bench.bg.queue.append({"op": BG_READ, "row": 80})
+        await bench.drain(f"round {rnd}: undo")
+        row = bench.model.rows[80]
+        assert row.rebuilding, f"round {rnd}: the basket is not rebuilding"
+        assert row.counts[slot] == wrapped, f"round {rnd}: count {row.counts[slot]} after the undo"
+
+        # Release the killed slot before or after the check
+        if release_first:
+            bench.release_request = 1 << slot
+            await bench.drain(f"round {rnd}: release")
+        counts = [0] * SLOTS
+        counts[slot] = 1 if read_first else 0
+        values = copy.deepcopy(bench.model.rows[80])
+        bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
+        bench.bg.queue.append({"op": BG_READ, "row": 80})
+        await bench.drain(f"round {rnd}: swap check")
+        row = bench.model.rows[80]
+        log(dut, f"round {rnd}: count {row.counts[slot]}, mask {row.mask:08b}, pending {row.pending():08b}")
+        assert not row.rebuilding, f"round {rnd}: the check did not clear rebuilding"
+        assert row.counts[slot] == 0, f"round {rnd}: count {row.counts[slot]} after the check"
+        assert row.pending() == 0, f"round {rnd}: pending {row.pending():08b} after the check"
+        if not release_first:
+            bench.release_request = 1 << slot
+            await bench.drain(f"round {rnd}: release")
+        assert row.mask == 0, f"round {rnd}: mask {row.mask:08b} after the release"
+    await bench.read_all("final read")
+    bench.running = False
