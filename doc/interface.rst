@@ -897,6 +897,12 @@ that count is not 0 or the mask bit was already set. A later undo of that slot t
 purity rule holds the basket's triggers while the slot is open. While a swap runs the fan-out engines walk both lists
 of each leg and keep the entries whose basket is on that list's set.
 
+A slot that is released while the pass is open is dropped from the pass. The check then ignores the reads' count for
+that slot and counts only the changes that walks of the pass brought after the release, so a freed slot is left with
+neither a count nor a mask bit. An undo walk after the switch can reach the basket for a tick that walked in the old
+set, and the basket's count for that slot then goes below 0 (wrapping) until the check sets it. The basket is
+rebuilding until then and cannot fire.
+
 A rebuild counts neither ``PASS`` nor ``CORRECT`` and sets no scrub-correction interrupt. A rebuild that is aborted
 counts ``RETRY`` and runs again on the new set. A new list out of order counts ``ORDER``, and the basket is left on
 the new set and rebuilding, so it never fires until you initialize its row. When every basket is done, ``SWAP``
