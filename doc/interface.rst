@@ -610,10 +610,11 @@ under another slot stalls the slice until that slot has a verdict. A record unde
 speculative values. When the slot commits, the entry is written to leg memory.
 
 When the slot is killed, the entry is dropped and leg memory keeps the committed values. If any record of the leg
-walked under the slot, one undo walk of the leg is queued with the committed values (``UNDO``). If none walked but the
-leg's fresh state no longer matches its counted-fresh flag, a status-only walk is queued instead. Only then does the
-entry leave the buffer and a stalled record of that leg proceed, so every bank sees a leg's undo before the leg's next
-walk. Records of a killed slot that reach leg state later are dropped (``KILLED``).
+walked under the slot, one undo walk of the leg is queued with the committed values (``UNDO``), and the undo restores
+the committed counted-fresh flag. If none walked but the leg's fresh state no longer matches its counted-fresh flag, a
+status-only walk is queued instead. Only then does the entry leave the buffer and a stalled record of that leg
+proceed, so every bank sees a leg's undo before the leg's next walk. Records of a killed slot that reach leg state
+later are dropped (``KILLED``).
 
 Scrub reads share the slice's leg pipeline with records, verdicts, host commands and the scanner, so a read sees
 every change that entered the pipeline before it and none that entered after. A read of a buffered leg returns the
@@ -703,8 +704,9 @@ ask in the row's carry-save form, coverage, bad-critical, the four ETF fields wi
 the pass has written them, and a change for each slot count. An update of the pass basket that carries the pass's
 mark is added to the capture row in the same access that adds it to the basket's row, with the same 3:2 merge, so
 the two move together even when updates of the basket follow each other on consecutive cycles. Updates without the
-mark, with another pass number or of another basket reach the row only. A bank keeps one capture row, so the scrubber
-opens at most one pass per bank at a time.
+mark, with another pass number or of another basket reach the row only. Only ticks and undos set the written flag,
+because a status-only walk never writes the ETF fields. A bank keeps one capture row, so the scrubber opens at most
+one pass per bank at a time.
 
 A pass command is applied in the bank's update pipeline in the order the bank takes it, between two updates.
 
@@ -856,6 +858,7 @@ A pass over basket ``B`` runs as follows.
    speculative values when the leg has an uncommitted change. It never waits for a speculation slot to resolve.
 3. Every change to ``B`` that a slice forms after it has read the changed leg in this pass is added to the capture row
    as well as to the basket's row, in the same bank access. This covers ticks, undo walks and status-only walks alike.
+   The slice marks a walk when its leg has already been read in the pass.
 4. From the reads, the weights and the set's cash the scrubber recomputes NAV bid and ask by the invariant under
    Accumulators, coverage and bad-critical from the counted-fresh flags, and the ETF fields from the list's ETF entry
    (all four 0 when the list has none).
