@@ -53,8 +53,8 @@ Open design points
   and at most one closed frame waiting for its verdict behind the open one.
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
-- In a weight swap, a slot returned by a read may be released before the check. The leg pipeline model needs the
-  release to clear that slot from the open pass (the read's slot and the capture row's count change), or the check
-  sets a count and mask bit on a free slot. The specification does not state this yet.
-- During a weight swap an undo can reach the rebuilding basket without a count for its slot, because its tick walked
-  in the old weight set. The count then goes below 0 until the check. The specification does not state this yet.
+- A bank drops a slot released during a swap pass from the whole pass, because the check carries one read count per
+  slot summed over the pass. The leg pipeline model drops only the reads made before the release. If the slot is taken
+  again by a new frame and a later read of the same pass returns it, the check leaves that slot's count 1 too low. The
+  mask bit stays set, so the basket still waits while the slot is speculative. If the new frame is killed, its undo
+  leaves the count at -1, which holds the basket back until the slot is released. No test covers this case.
