@@ -18,6 +18,7 @@ module sng_accum_bank_chk
     input logic                     fix_done_valid,
     input fix_done_t                fix_done,
     input logic                     capture,
+    input logic      [   SLOTS-1:0] slot_release,
     input logic      [BASKET_W-1:0] capture_basket,
     input logic                     bg_take,
     input logic                     bg_rsp_valid,
@@ -145,6 +146,13 @@ module sng_accum_bank_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     capture ##[1:2] (fix_done_valid && fix_done.op == FIX_CHECK));
 
+  // A slot released while a pass is open, and a check right behind it
+  c_release_in_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) open_q && (slot_release != '0));
+  c_check_behind_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (open_q && (slot_release != '0)) ##[1:8] (fix_done_valid && fix_done.op == FIX_CHECK));
+
   a_bg_response :
   assert property (@(posedge clk) disable iff (!rst_n) bg_rsp_valid |-> bg_outstanding != '0);
 
@@ -186,6 +194,7 @@ bind sng_accum_bank sng_accum_bank_chk #(
     .fix_done_valid(fix.done_valid),
     .fix_done      (fix.done),
     .capture       (p1_valid && advance && capture_hit && (p1_op.op == sng_bank_pkg::OP_UPDATE)),
+    .slot_release  (ctl.slot_release),
     .capture_basket(p1_op.basket),
     .bg_take       (bg_take),
     .bg_rsp_valid  (bg.rsp_valid),
