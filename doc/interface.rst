@@ -900,9 +900,9 @@ that count is not 0 or the mask bit was already set. A later undo of that slot t
 purity rule holds the basket's triggers while the slot is open. While a swap runs the fan-out engines walk both lists
 of each leg and keep the entries whose basket is on that list's set.
 
-A slot that is released while the pass is open is dropped from the pass. The check then ignores the reads' count for
-that slot and counts only the changes that walks of the pass brought after the release, so a freed slot is left with
-neither a count nor a mask bit. An undo walk after the switch can reach the basket for a tick that walked in the old
+A slot that is released while the pass is open starts over in the pass. Reads that returned its earlier use no
+longer count, and neither do the changes that walks of that use brought, so a freed slot is left with neither a count
+nor a mask bit, and a later use of the slot within the pass counts as usual. An undo walk after the switch can reach the basket for a tick that walked in the old
 set, and the basket's count for that slot then goes below 0 (wrapping) until the check sets it. The basket is
 rebuilding until then and cannot fire.
 

@@ -17,6 +17,10 @@ module sng_accum_bank
     output logic             init_done
 );
 
+  // Cycles after a slot release in which a check drops the slot's read count
+  localparam int unsigned RELEASE_WINDOW = 8;
+  localparam int unsigned RELEASE_WINDOW_W = $clog2(RELEASE_WINDOW + 1);
+
   localparam int unsigned ROW_BITS = $bits(acc_row_t);
   localparam int unsigned BG_WAIT_LIMIT = 64;
   localparam int unsigned BG_WAIT_W = $clog2(BG_WAIT_LIMIT + 1);
@@ -232,26 +236,30 @@ module sng_accum_bank
   assign mask_now = slot_mask[p1_row] & ~ctl.slot_release;
 
   // Open pass and its capture row
-  logic                    capturing_q;
-  logic     [BASKET_W-1:0] pass_basket_q;
-  logic     [  PASS_W-1:0] pass_q;
-  capture_t                capture_q;
-  capture_t                capture_now;
-  logic     [   SLOTS-1:0] dropped_q;
-  logic     [   SLOTS-1:0] dropped_now;
-  capture_t                next_capture;
-  logic                    pass_match;
-  logic                    capture_hit;
-  logic                    check_hit;
-  logic                    mismatch;
+  logic                                          capturing_q;
+  logic     [BASKET_W-1:0]                       pass_basket_q;
+  logic     [  PASS_W-1:0]                       pass_q;
+  capture_t                                      capture_q;
+  capture_t                                      capture_now;
+  logic     [   SLOTS-1:0][RELEASE_WINDOW_W-1:0] released_q;
+  logic     [   SLOTS-1:0]                       dropped_now;
+  capture_t                                      next_capture;
+  logic                                          pass_match;
+  logic                                          capture_hit;
+  logic                                          check_hit;
+  logic                                          mismatch;
 
   assign pass_match  = capturing_q && (p1_op.basket == pass_basket_q);
   assign capture_hit = pass_match && p1_op.mark.valid && (p1_op.mark.pass == pass_q);
   assign check_hit   = pass_match && (p1_op.pass == pass_q);
 
-  // Drop a released slot from the open pass. Its read count and count change belong to a slot that is free now, so
-  // the check counts only the changes made after the release.
-  assign dropped_now = dropped_q | ctl.slot_release;
+  // Restart a released slot's count change in the open pass, because the change belongs to a use of the slot that
+  // has ended. The scrubber restarts its read count for the slot a few cycles after the release, once the reads of
+  // that use have been answered, so a check that meets a release within that window drops the read count too. No
+  // read of the slot's next use can have been answered within the window.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_released
+    assign dropped_now[slot] = ctl.slot_release[slot] || (released_q[slot] != '0);
+  end
 
   always_comb begin
     capture_now = capture_q;
@@ -324,14 +332,17 @@ module sng_accum_bank
     end
   end
 
-  // Forget the released slots at each open
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dropped_q <= '0;
-    end else if (p1_valid && advance && (p1_op.op == OP_OPEN)) begin
-      dropped_q <= '0;
+      released_q <= '0;
     end else begin
-      dropped_q <= dropped_now;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (ctl.slot_release[slot]) begin
+          released_q[slot] <= RELEASE_WINDOW_W'(RELEASE_WINDOW);
+        end else if (released_q[slot] != '0) begin
+          released_q[slot] <= released_q[slot] - 1'b1;
+        end
+      end
     end
   end
 
