@@ -53,8 +53,8 @@ Open design points
   and at most one closed frame waiting for its verdict behind the open one.
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
-- A bank drops a slot released during a swap pass from the whole pass, because the check carries one read count per
-  slot summed over the pass. The leg pipeline model drops only the reads made before the release. If the slot is taken
-  again by a new frame and a later read of the same pass returns it, the check leaves that slot's count 1 too low. The
-  mask bit stays set, so the basket still waits while the slot is speculative. If the new frame is killed, its undo
-  leaves the count at -1, which holds the basket back until the slot is released. No test covers this case.
+- A slot released during a swap pass restarts in the pass by timing. The scrubber drops the reads of the slot's
+  earlier use 4 cycles after the release, and a bank check within 8 cycles of the release drops the slot's read count.
+  This relies on a read being answered within 3 cycles of its issue and on a new use of a slot reaching a leg's
+  speculation buffer no sooner than about 9 cycles after the release, which the pipeline depths give but no assertion
+  checks. The leg pipeline model checks the rule without these timings.
