@@ -3,7 +3,9 @@
 module sng_leg_issue
   import sng_pkg::*;
   import sng_leg_state_pkg::*;
-(
+#(
+    parameter int unsigned LEGS = LEGS_PER_SLICE
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    enable,
@@ -108,7 +110,7 @@ module sng_leg_issue
 
   // Classify the record at the head of the input
   assign rec_killed  = rec.order.spec && slot_state[rec.order.slot] == SLOT_KILL;
-  assign rec_bad_leg = rec.leg >= LEG_W'(LEGS_PER_SLICE);
+  assign rec_bad_leg = rec.leg >= LEG_W'(LEGS);
 
   // Hold a record behind an older operation on its leg that it cannot follow
   function automatic logic blocks_record(input stage_op_t stage, input logic [LEG_W-1:0] rec_leg,
@@ -141,10 +143,10 @@ module sng_leg_issue
   assign host_is_state = host_req.table_sel == TBL_LEG_STATE;
   assign host_error       = !(host_is_cfg || host_is_state) ||
       !(host_req.op == HOST_READ || host_req.op == HOST_WRITE) ||
-      host_req.addr >= HOST_ADDR_W'(LEGS_PER_SLICE);
+      host_req.addr >= HOST_ADDR_W'(LEGS);
   assign host_state_write = !host_error && host_is_state && host_req.op == HOST_WRITE;
   assign host_wait_conflict = host_state_write && host_conflict;
-  assign read_bad_leg = read_leg >= LEG_W'(LEGS_PER_SLICE);
+  assign read_bad_leg = read_leg >= LEG_W'(LEGS);
 
   // Candidates for the one issue slot of this cycle. A record of a killed slot changes nothing, so it
   // skips the stall checks and only waits for a slot to count its drop. A scrub read forms no walk and

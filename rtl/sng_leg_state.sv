@@ -3,7 +3,9 @@
 module sng_leg_state
   import sng_pkg::*;
   import sng_leg_state_pkg::*;
-(
+#(
+    parameter int unsigned LEGS = LEGS_PER_SLICE
+) (
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  cfg_t                                      cfg,
@@ -115,14 +117,14 @@ module sng_leg_state
       init_leg_q <= '0;
     end else if (!init_q) begin
       init_leg_q <= init_leg_q + 1'b1;
-      if (init_leg_q == LEG_W'(LEGS_PER_SLICE - 1)) begin
+      if (init_leg_q == LEG_W'(LEGS - 1)) begin
         init_q <= 1'b1;
       end
     end
   end
 
   sng_ram_1r1w #(
-      .DEPTH(LEGS_PER_SLICE),
+      .DEPTH(LEGS),
       .WIDTH(LEG_WORD_W)
   ) u_state (
       .clk    (clk),
@@ -135,7 +137,7 @@ module sng_leg_state
   );
 
   sng_ram_1rw #(
-      .DEPTH(LEGS_PER_SLICE),
+      .DEPTH(LEGS),
       .WIDTH(LEG_CFG_W)
   ) u_config (
       .clk    (clk),
@@ -198,7 +200,9 @@ module sng_leg_state
       .busy              (entry_busy)
   );
 
-  sng_stale_scanner u_scanner (
+  sng_stale_scanner #(
+      .LEGS(LEGS)
+  ) u_scanner (
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (init_q),
@@ -223,7 +227,9 @@ module sng_leg_state
   );
 
   // Pick one operation a cycle
-  sng_leg_issue u_issue (
+  sng_leg_issue #(
+      .LEGS(LEGS)
+  ) u_issue (
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (init_q),

@@ -2,7 +2,9 @@
 
 module sng_stale_scanner
   import sng_pkg::*;
-(
+#(
+    parameter int unsigned LEGS = LEGS_PER_SLICE
+) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic              enable,
@@ -32,7 +34,7 @@ module sng_stale_scanner
     output logic [GAP_EPOCH_W-1:0] read_epoch
 );
 
-  localparam int unsigned SWEEP_W = $clog2(LEGS_PER_SLICE + 1);
+  localparam int unsigned SWEEP_W = $clog2(LEGS + 1);
 
   logic [             15:0]                  prescale_q;
   logic [       TIME_W-1:0]                  now_q;
@@ -71,7 +73,7 @@ module sng_stale_scanner
     if (!rst_n) begin
       leg_q <= '0;
     end else if (advance) begin
-      leg_q <= (leg_q == LEG_W'(LEGS_PER_SLICE - 1)) ? '0 : leg_q + 1'b1;
+      leg_q <= (leg_q == LEG_W'(LEGS - 1)) ? '0 : leg_q + 1'b1;
     end
   end
 
@@ -97,7 +99,7 @@ module sng_stale_scanner
     end else if (start) begin
       active_q       <= 1'b1;
       active_token_q <= gap_token;
-      remaining_q    <= SWEEP_W'(LEGS_PER_SLICE);
+      remaining_q    <= SWEEP_W'(LEGS);
     end else if (active_q) begin
       if (advance && remaining_q != '0) begin
         remaining_q <= remaining_q - 1'b1;
