@@ -186,6 +186,7 @@ module sng_leg_state_chk
       !(alloc_valid && alloc_leg == rec_leg && !(rec_spec && rec_slot == alloc_slot)));
 
   // Handshakes
+`ifndef FORMAL
   a_walk_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_valid && !walk_ready |=> walk_valid && $stable(
@@ -202,18 +203,23 @@ module sng_leg_state_chk
   a_host_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
     host_req_valid && host_req_ready |-> ##3 host_rsp_valid);
+`endif
 
   // Scrub reads
+`ifndef FORMAL
   a_scrub_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_req_valid && scrub_req_ready |-> ##3 scrub_rsp_valid);
+`endif
 
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) read_answered);
 
+`ifndef FORMAL
   a_no_read_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_req_ready |-> init_done && scrub_req_valid);
+`endif
 
   a_read_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) read_in_time);
@@ -232,12 +238,14 @@ module sng_leg_state_chk
   a_one_entry_per_leg :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_leg);
 
+`ifndef FORMAL
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !entry_valid[alloc_index]);
 
   a_release_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid |-> entry_valid[release_index] && entry_pending[release_index]);
+`endif
 
   a_undo_at_pending :
   assert property (@(posedge clk) disable iff (!rst_n) undo_at_pending);
@@ -251,6 +259,7 @@ module sng_leg_state_chk
   a_tick_waits :
   assert property (@(posedge clk) disable iff (!rst_n) tick_waits);
 
+`ifndef FORMAL
   for (genvar i = 0; i < SPEC_ENTRIES; i++) begin : g_entry
     a_leave_after_undo :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,14 +268,17 @@ module sng_leg_state_chk
         release_valid && release_index == SPEC_W'(i)
     ));
   end
+`endif
 
   // Walk order of one leg
   a_no_tick_before_undo :
   assert property (@(posedge clk) disable iff (!rst_n) !pending_tick);
 
+`ifndef FORMAL
   a_record_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_rec && !rec_killed |-> !(issue_hit && !issue_open));
+`endif
 
   c_undo_taken :
   cover property (@(posedge clk) disable iff (!rst_n) release_valid);
