@@ -1,15 +1,17 @@
 # Formal proofs
 
 SBY ?= sby
-PROOFS := $(basename $(wildcard *.sby))
+# The leg state proof takes more than 3 minutes, so it runs only by its own target
+SEPARATE := leg_state
+PROOFS := $(filter-out $(SEPARATE),$(basename $(wildcard *.sby)))
 
-.PHONY: all $(PROOFS)
+.PHONY: all $(PROOFS) $(SEPARATE)
 
 all: $(PROOFS)
 	@echo "formal: all proofs passed"
 
 # Run one proof file and accept nothing but a pass of every task
-$(PROOFS):
+$(PROOFS) $(SEPARATE):
 	@echo "formal: $@"
 	@if ! $(SBY) -f $@.sby > $@.log 2>&1; then grep -E "summary|ERROR" $@.log | tail -n 20; exit 1; fi
 	@set -e; found=0; for dir in $@ $@_*; do \
