@@ -52,7 +52,7 @@ Open design points
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
   and at most one closed frame waiting for its verdict behind the open one.
 - The leg state proof (``make -C formal leg_state``) is bounded at 16 cycles from reset and is not part of
-  ``make formal``, because its bounded check and its cover run take about 2.5 and more than 5 minutes. It runs one
+  ``make formal``, because its bounded check and its cover run take about 2.5 and 8 minutes. It runs one
   slice at 4 legs (a 4-cycle init sweep) with the full 16 speculation entries, two slots that the frame controller
   frees only when the slice holds no work, and scrub reads of the slice's own legs. Only the checker's
   single-expression invariants are proved. Its sequence and implication properties (``a_walk_stable``,
