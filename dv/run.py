@@ -170,6 +170,9 @@ def main():
         print("\n".join(benches))
         return 0
     names = args.benches or [n for n, b in benches.items() if b.get("ci", True)]
+    # Start the longest benches first: the largest wall-clock limit, then the top-level benches
+    names = sorted(names, key=lambda n: (-benches[n].get("timeout_s", 600), benches[n]["dir"].name != "top")
+                   if n in benches else (0, True))
     missing = [n for n in names if n not in benches]
     if missing:
         print(f"unknown bench: {' '.join(missing)}")
