@@ -8,6 +8,7 @@ from bank_types import (ACC_BITS, BG_INIT, COV_BITS, CRIT_BITS, FIX_ABORT, FIX_C
 
 ROWS = 128
 BANKS = 8
+RELEASE_WINDOW = 8
 
 
 @dataclass
@@ -104,7 +105,7 @@ class BankModel:
         self.pass_number = 0
         self.capture = Capture()
         self.captured = 0
-        self.dropped = 0
+        self.released = [None] * SLOTS
 
     def row_of(self, basket):
         assert basket % BANKS == self.bank, f"basket {basket} is not in bank {self.bank}"
@@ -134,8 +135,16 @@ class BankModel:
             self.captured += 1
         return row.evaluation(upd["kind"], upd["basket"], upd["order"])
 
-    def fix(self, cmd, epoch):
-        """Apply one pass command and return the evaluation it makes (or None) and its answer."""
+    def dropped(self, cycle):
+        """Slots whose read counts a check applied in this cycle ignores."""
+        slots = 0
+        for slot, released in enumerate(self.released):
+            if released is not None and 0 <= cycle - released <= RELEASE_WINDOW:
+                slots |= 1 << slot
+        return slots
+
+    def fix(self, cmd, epoch, cycle):
+        """Apply one pass command in the given cycle and return the evaluation it makes (or None) and its answer."""
         row = self.rows[self.row_of(cmd["basket"])]
         op = cmd["op"]
         if op == FIX_OPEN:
@@ -143,7 +152,6 @@ class BankModel:
             self.pass_basket = cmd["basket"]
             self.pass_number = cmd["pass"]
             self.capture = Capture()
-            self.dropped = 0
             if cmd.get("swap", 0):
                 row.rebuilding = True
             return None, {"op": op, "mismatch": 0}
@@ -154,7 +162,7 @@ class BankModel:
         dropped = 0
         if self.capturing and cmd["basket"] == self.pass_basket and cmd["pass"] == self.pass_number:
             held = self.capture
-            dropped = self.dropped
+            dropped = self.dropped(cycle)
         else:
             held = Capture()
         target_bid = to_unsigned(cmd["nav_bid"] + held.nav_bid, ACC_BITS)
@@ -208,12 +216,13 @@ class BankModel:
             "rebuilding": int(row.rebuilding),
         }
 
-    def release(self, slots):
-        """Free slots in every mask, and drop them from the open pass: its check ignores their read counts and
-        counts only the changes made after the release."""
+    def release(self, slots, cycle):
+        """Free slots in every mask and restart their count changes in the open pass. A check applied in the
+        cycle of the release or in the RELEASE_WINDOW cycles after it ignores the slots' read counts, because the
+        scrubber restarts its own read count only a few cycles after the release."""
         for row in self.rows:
             row.mask &= ~slots
-        self.dropped |= slots
         for slot in range(SLOTS):
             if (slots >> slot) & 1:
                 self.capture.slot_change[slot] = 0
+                self.released[slot] = cycle

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
-from bank_model import BankModel, BANKS, ROWS, apply_update
+from bank_model import BankModel, BANKS, RELEASE_WINDOW, ROWS, apply_update
 from bank_types import (ACC_BITS, BG_INIT, BG_READ, BG_REQ, BG_RSP, COV_BITS, CRIT_BITS, EVAL, FIX, FIX_ABORT,
                         FIX_CHECK, FIX_DONE, FIX_OPEN, SLOT_COUNT_BITS, SLOTS, UPD, UPD_STATUS, UPD_TICK, UPD_UNDO,
                         nav_value, pack_slot_counts, slot_counts, to_signed, to_unsigned)
@@ -73,6 +73,8 @@ class BankBench:
         self.bg_waits = []
         self.bg_started = None
         self.release_request = 0
+        self.release_cycle = None
+        self.check_taken = None
         self.errors = []
         self.running = True
 
@@ -168,11 +170,19 @@ class BankBench:
                 self.expected_evals.append((self.model.update(item), self.cycle, item["order"]["epoch"]))
                 self.upd_cycles.append(self.cycle)
                 self.upd.current = None
+            # A check near a release must not wait in the pipeline, or the bench would misplace its window
+            stalled = int(dut.eval_valid.value) and not int(dut.eval_ready.value)
+            if stalled and self.check_taken is not None and self.cycle - self.check_taken <= 2 \
+                    and self.release_cycle is not None and self.cycle - self.release_cycle <= RELEASE_WINDOW + 3:
+                self.check(False, "a check taken next to a slot release was held in the bank pipeline")
             if self.fix.taken():
                 item = self.fix.current
                 if item["op"] == FIX_OPEN:
                     self.snapshots[item["basket"]] = self.model.snapshot(item["basket"])
-                evaluation, done = self.model.fix(item, self.epoch)
+                if item["op"] == FIX_CHECK:
+                    self.check_taken = self.cycle
+                # The bank applies a command in the cycle after it takes it
+                evaluation, done = self.model.fix(item, self.epoch, self.cycle + 1)
                 if evaluation is not None:
                     self.expected_evals.append((evaluation, self.cycle, self.epoch))
                 self.expected_dones.append(done)
@@ -210,7 +220,8 @@ class BankBench:
                 and self.fix.current is None and self.bg.current is None
             if self.release_request and idle:
                 dut.slot_release.value = self.release_request
-                self.model.release(self.release_request)
+                self.model.release(self.release_request, self.cycle)
+                self.release_cycle = self.cycle
                 self.release_request = 0
 
             # Drive the next cycle
@@ -823,7 +834,10 @@ async def test_swap_slot_released_before_check(dut):
         await bench.drain(f"round {rnd}: swap check")
         row = bench.model.rows[70]
         expected = 1 if reused else 0
-        log(dut, f"round {rnd}: count {row.counts[slot]}, mask {row.mask:08b}")
+        distance = bench.check_taken + 1 - bench.release_cycle
+        log(dut, f"round {rnd}: check {distance} cycles after the release, count {row.counts[slot]}, "
+                 f"mask {row.mask:08b}")
+        assert distance <= RELEASE_WINDOW, f"round {rnd}: the check came {distance} cycles after the release"
         assert row.counts[slot] == expected, f"round {rnd}: count {row.counts[slot]}, expected {expected}"
         assert ((row.mask >> slot) & 1) == expected, f"round {rnd}: mask {row.mask:08b}"
 
@@ -881,3 +895,4 @@ async def test_swap_undo_without_count(dut):
         assert row.mask == 0, f"round {rnd}: mask {row.mask:08b} after the release"
     await bench.read_all("final read")
     bench.running = False
+
