@@ -896,3 +896,70 @@ async def test_swap_undo_without_count(dut):
     await bench.read_all("final read")
     bench.running = False
 
+
+@cocotb.test()
+async def test_swap_release_window(dut):
+    """A swap check drops a released slot's read count within the window after the release and uses it later."""
+    bench = await start(dut, 127)
+    rng = bench.rng
+    basket = basket_of(90)
+    slot = 4
+    kept = 1
+    given = {slot: 3, kept: 2}
+    distances = []
+    for rnd in range(20):
+        number = rnd % 16
+        reused = rnd % 2 == 1
+        wait = rnd // 2
+        bench.fix.queue.append(open_pass(basket, number, swap=1))
+        await bench.drain(f"round {rnd}: open")
+
+        # Add marked changes of both slots
+        for target in (slot, kept):
+            tick = random_update(rng, basket, spec=True, slot=target, big=False, mark=marked(number))
+            tick["slot_first"] = 1
+            bench.upd.queue.append(tick)
+        await bench.drain(f"round {rnd}: marked ticks")
+
+        # Release one slot and reuse it in odd rounds
+        bench.release_request = 1 << slot
+        await bench.drain(f"round {rnd}: release")
+        if reused:
+            tick = random_update(rng, basket, spec=True, slot=slot, big=False, mark=marked(number))
+            tick["slot_first"] = 1
+            bench.upd.queue.append(tick)
+            await bench.drain(f"round {rnd}: tick after the release")
+
+        # Check after a wait, with read counts on both slots
+        for _ in range(wait):
+            await RisingEdge(dut.clk)
+        counts = [0] * SLOTS
+        for target, count in given.items():
+            counts[target] = count
+        values = copy.deepcopy(bench.model.rows[90])
+        bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
+        bench.bg.queue.append({"op": BG_READ, "row": 90})
+        await bench.drain(f"round {rnd}: swap check")
+
+        # Expect the given count only past the window
+        distance = bench.check_taken + 1 - bench.release_cycle
+        distances.append(distance)
+        used = distance > RELEASE_WINDOW
+        expected = (given[slot] if used else 0) + int(reused)
+        row = bench.model.rows[90]
+        log(dut, f"round {rnd}: check {distance} cycles after the release, read count "
+                 f"{'used' if used else 'dropped'}, count {row.counts[slot]}, mask {row.mask:08b}")
+        assert row.counts[slot] == expected, f"round {rnd}: count {row.counts[slot]}, expected {expected}"
+        assert row.counts[kept] == given[kept] + 1, f"round {rnd}: kept slot count {row.counts[kept]}"
+        assert ((row.mask >> slot) & 1) == int(expected != 0), f"round {rnd}: mask {row.mask:08b}"
+
+        # Free the slot again before the next round
+        bench.release_request = 1 << slot
+        await bench.drain(f"round {rnd}: final release")
+
+    # Cover both edges of the window
+    for distance in (RELEASE_WINDOW, RELEASE_WINDOW + 1):
+        assert distance in distances, f"no check {distance} cycles after a release, saw {sorted(set(distances))}"
+    assert min(distances) < RELEASE_WINDOW and max(distances) > RELEASE_WINDOW + 1, f"distances {distances}"
+    await bench.read_all("final read")
+    bench.running = False
