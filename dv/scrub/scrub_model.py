@@ -21,6 +21,8 @@ LEG_BITS = 12
 LEGS_PER_SLICE = 2560
 PASS_BITS = 4
 SCRUB_ENTRIES = 32768
+RELEASE_DELAY = 4
+RELEASE_WINDOW = 8
 
 HOST_READ, HOST_WRITE, HOST_INSERT, HOST_DELETE = range(4)
 (TBL_SYMBOL, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_BASKET, TBL_BASKET_INIT, TBL_SCRUB_LIST0,
@@ -205,6 +207,12 @@ class Environment:
         self.cursor = [-1] * SLICES
         self.reads = []
         self.read_cycles = []
+        self.answers = []
+        self.release_request = 0
+        self.release_plan = collections.Counter()
+        self.releases = [[] for _ in range(SLOTS)]
+        self.check_holds = {}
+        self.held = None
         self.offered = 0
         self.offered_leg = 0
         self.fix_queue = collections.deque()
@@ -297,7 +305,12 @@ class Environment:
                 row.fields = target
             if fix["swap"]:
                 counts = unpack_counts(fix["slot_count"])
+                # The bank applies the check the cycle after taking it
+                applied = fix["cycle"] + 1
                 for slot in range(SLOTS):
+                    released = [cycle for cycle in self.releases[slot] if cycle <= applied]
+                    if released and applied - released[-1] <= RELEASE_WINDOW:
+                        counts[slot] = 0
                     total = to_unsigned(counts[slot] + capture.count_changes[slot], SLOT_COUNT_BITS)
                     row.slot_counts[slot] = total
                     if total:
@@ -310,6 +323,35 @@ class Environment:
         else:
             self.capture[bank] = None
         return mismatch
+
+    # Slot releases
+    def drive_releases(self):
+        slots = self.release_request | self.release_plan.pop(self.cycle, 0)
+        self.release_request = 0
+        self.dut.slot_release.value = slots
+        if not slots:
+            return
+        for slot in range(SLOTS):
+            if slots >> slot & 1:
+                self.releases[slot].append(self.cycle)
+        for row in self.rows.values():
+            row.slot_mask &= ~slots
+        for capture in self.capture:
+            if capture:
+                capture.count_changes = [0 if slots >> slot & 1 else change
+                                         for slot, change in enumerate(capture.count_changes)]
+
+    def sent_counts(self, taken):
+        """Speculative answers per slot that a check taken in the given cycle carries. A release restarts its
+        slot's count RELEASE_DELAY cycles later, dropping every answer up to that cycle, and reaches a check that
+        the bank has not taken by then."""
+        counts = [0] * SLOTS
+        for slot in range(SLOTS):
+            restarts = [cycle + RELEASE_DELAY for cycle in self.releases[slot] if cycle + RELEASE_DELAY < taken]
+            restart = max(restarts, default=-1)
+            counts[slot] = sum(1 for cycle, view in self.answers
+                               if view.speculative and view.slot == slot and cycle > restart)
+        return counts
 
     # Drain epochs
     def step_epochs(self):
@@ -363,7 +405,7 @@ class Environment:
                 due = self.cycle + self.rng.randint(*self.read_latency)
                 if self.slice_queue[index]:
                     due = max(due, self.slice_queue[index][-1][0] + 1)
-                self.slice_queue[index].append((due, view.word()))
+                self.slice_queue[index].append((due, view))
 
     def answer_reads(self):
         rsp_valid = 0
@@ -371,16 +413,35 @@ class Environment:
         for index in range(SLICES):
             queue = self.slice_queue[index]
             if queue and queue[0][0] <= self.cycle:
-                _, word = queue.popleft()
+                _, view = queue.popleft()
+                self.answers.append((self.cycle, view))
                 rsp_valid |= 1 << index
-                words |= word << (LEG_VIEW.width * index)
+                words |= view.word() << (LEG_VIEW.width * index)
         self.dut.leg_rsp_valid.value = rsp_valid
         self.dut.leg_rsp_data.value = words
+
+    def hold_check(self, valid):
+        """Hold a check of a listed basket, release slots while it waits, and take it a set delay later."""
+        if self.held is None and valid:
+            fix = FIX.unpack(int(self.dut.fix_req_data.value))
+            if fix["op"] == FIX_CHECK and fix["basket"] in self.check_holds:
+                slots, delay = self.check_holds.pop(fix["basket"])
+                release = self.cycle + 2
+                self.release_plan[release] |= slots
+                self.held = {"basket": fix["basket"], "offered": self.cycle, "release": release,
+                             "until": release + delay}
+                self.log(f"check of basket {fix['basket']} held, release {slots:#04x} in cycle {release}, "
+                         f"taken from cycle {release + delay}")
+        if self.held is not None and self.cycle >= self.held["until"]:
+            self.held = None
+        return self.held is not None
 
     def serve_fixes(self):
         dut = self.dut
         valid = int(dut.fix_req_valid.value)
         ready = 0xFF if self.rng.random() < self.fix_ready_chance else 0
+        if self.hold_check(valid):
+            ready = 0
         dut.fix_req_ready.value = ready
         if valid & ready:
             bank = (valid & ready).bit_length() - 1
@@ -420,6 +481,7 @@ class Environment:
                 self.cursor = [-1] * SLICES
                 self.reads = []
                 self.read_cycles = []
+                self.answers = []
                 self.pass_state = True
                 if fix["swap"]:
                     self.refresh_set = fix["basket"]
@@ -442,6 +504,7 @@ class Environment:
             pass_open = bool(int(dut.pass_open.value))
             self.check_pass_signals(pass_open, int(dut.pass_number.value))
             self.serve_reads(pass_open)
+            self.drive_releases()
             while self.changes:
                 key, leg, lag = self.changes.popleft()
                 self.apply_change(key, leg, lag, pass_open)
@@ -461,6 +524,10 @@ class Environment:
         self.last_pass = None
         self.capture = [None] * BANKS
         self.offered = 0
+        self.release_request = 0
+        self.release_plan.clear()
+        self.held = None
+        dut.slot_release.value = 0
         dut.leg_rsp_valid.value = 0
         dut.fix_done_valid.value = 0
         dut.leg_req_ready.value = 0
@@ -477,11 +544,11 @@ class Environment:
         reads = [key for _, key, _ in self.reads]
         if reads != [entry.key for entry in basket.entries]:
             self.fail(f"pass {fix['pass_number']} read {reads}, not the list in order")
-        row, counts = recompute(basket, views)
+        row, _ = recompute(basket, views)
         for name in ROW_FIELDS:
             if fix[name] != row[name]:
                 self.fail(f"basket {fix['basket']} set {weight_set} {name} sent {fix[name]:#x}, model {row[name]:#x}")
-        want = pack_counts(counts) if fix["swap"] else 0
+        want = pack_counts(self.sent_counts(fix["cycle"])) if fix["swap"] else 0
         if fix["slot_count"] != want:
             self.fail(f"basket {fix['basket']} slot counts {unpack_counts(fix['slot_count'])}, model "
                       f"{unpack_counts(want)}")

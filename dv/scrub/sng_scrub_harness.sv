@@ -11,6 +11,7 @@ module sng_scrub_harness
     input  logic                                                    scrub_enable,
     input  logic [                     15:0]                        scrub_interval,
     input  logic                                                    swap_start,
+    input  logic [                SLOTS-1:0]                        slot_release,
     input  logic [              EPOCH_W-1:0]                        epoch,
     input  logic [               EPOCHS-1:0]                        drained,
     input  logic                                                    host_req_valid,
@@ -54,14 +55,14 @@ module sng_scrub_harness
     cfg.swap_start     = swap_start;
   end
 
-  // Drain epochs come from the test
+  // Drain epochs and slot releases come from the test
   sng_ctl_if ctl (
       .clk  (clk),
       .rst_n(rst_n)
   );
 
   assign ctl.slot_state   = slot_states_t'('0);
-  assign ctl.slot_release = '0;
+  assign ctl.slot_release = slot_release;
   assign ctl.epoch        = epoch;
   assign ctl.drained      = drained;
   assign ctl.inhibit      = 1'b0;

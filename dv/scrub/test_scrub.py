@@ -112,7 +112,8 @@ class Bench:
         dut = self.dut
         for name in ("scrub_enable", "scrub_interval", "swap_start", "host_req_valid", "host_req_data",
                      "note_cmd_valid", "note_cmd_data", "note_busy", "fix_req_ready", "fix_done_valid",
-                     "fix_done_data", "leg_req_ready", "leg_rsp_valid", "leg_rsp_data", "epoch", "drained"):
+                     "fix_done_data", "leg_req_ready", "leg_rsp_valid", "leg_rsp_data", "epoch", "drained",
+                     "slot_release"):
             getattr(dut, name).value = 0
 
     async def start(self):
@@ -795,3 +796,4 @@ async def test_reset_mid_scrub(dut):
     counts = bench.counts()
     assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"after reset {counts}"
     bench.check_rows(range(POPULATED), "after reset")
+
