@@ -11,8 +11,8 @@ from scrub_model import (BANKS, BASKETS, EPOCHS, EV_CORRECT, EV_ORDER, EV_PASS, 
                          FIX_CHECK, FIX_OPEN, HOST_DELETE, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE,
                          LIST_ROW, ROW_FIELDS, SCRUB_BASKET, SLOTS, STATUS, TBL_BASKET, TBL_BASKET_INIT, TBL_CHANNEL,
                          TBL_INDIRECT, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_SCRUB_BASKET,
-                         TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SYMBOL, Basket, Entry, Environment, Leg, World,
-                         sorted_ok)
+                         TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SYMBOL, RELEASE_DELAY, Basket, Entry, Environment,
+                         Leg, World, sorted_ok, unpack_counts)
 
 POPULATED = 8
 WATCHDOG = 5000
@@ -636,6 +636,83 @@ async def test_order_waits_for_barrier(dut):
     bench.check_rows(range(POPULATED), "after ORDER")
 
 
+def mark_speculative(bench, keys, slot):
+    for key in keys:
+        leg = bench.world.leg(key)
+        leg.speculative, leg.slot = True, slot
+
+
+def slot_answers(answers, slot):
+    return [cycle for cycle, view in answers if view.speculative and view.slot == slot]
+
+
+async def swap_with_releases(bench, holds, release=None):
+    """Run a swap with slow reads, holding the listed checks, and return each check with its pass's answers.
+    A slot is released in the pass of the given basket after its first answer, timed so that the restart falls
+    in the cycle of the next answer due."""
+    dut = bench.dut
+    env = bench.env
+    env.check_holds = dict(holds)
+    answered = {}
+
+    def record(fix):
+        bench.check_sent_values(fix)
+        answered[fix["basket"]] = (fix, list(env.answers))
+
+    env.on_check = record
+    env.read_latency = (3, 8)
+    env.read_ready_chance = 0.25
+    await bench.pulse_swap()
+    if release is not None:
+        number, slot = release
+        await bench.wait_for(lambda: env.pass_state and env.open_basket == number and
+                             slot_answers(env.answers, slot), 4 * ROUND_LIMIT,
+                             f"first answer in the pass of basket {number}")
+        due = [cycle for queue in env.slice_queue for cycle, view in queue if view.speculative and view.slot == slot]
+        release_cycle = max(env.cycle + 1, min(due, default=0) - RELEASE_DELAY)
+        env.release_plan[release_cycle] |= 1 << slot
+        log(dut, f"slot {slot} release planned for cycle {release_cycle}, answers due in cycles {sorted(due)}")
+    await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
+    await ClockCycles(dut.clk, 2)
+    counts = bench.counts()
+    log(dut, f"swap done, pass/correct/retry/swap/order {counts}")
+    assert counts[EV_SWAP] == 1 and counts[EV_RETRY] == 0 and counts[EV_ORDER] == 0, f"{counts}"
+    assert not env.check_holds, f"checks of baskets {sorted(env.check_holds)} were never held"
+    return answered
+
+
+@cocotb.test()
+async def test_swap_release_between_reads(dut):
+    """A slot released between the reads of a swap pass counts only the reads answered after its restart."""
+    bench = await setup(dut, 24)
+    await bench.bring_up()
+    if not bench.shadow:
+        await bench.check_swap_ignored()
+        return
+
+    # Read every leg of the longest new list under one slot
+    number = max(range(POPULATED), key=lambda basket: len(bench.world.sets[1][basket].entries))
+    slot = 3
+    mark_speculative(bench, [entry.key for entry in bench.world.sets[1][number].entries], slot)
+    log(dut, f"every leg of basket {number} speculative under slot {slot}")
+    answered = await swap_with_releases(bench, {}, release=(number, slot))
+
+    # Count only the answers after the release plus the delay
+    fix, answers = answered[number]
+    released = bench.env.releases[slot][0]
+    assert released < fix["cycle"], f"basket {number}: released in cycle {released}, after the check"
+    times = slot_answers(answers, slot)
+    kept = [cycle for cycle in times if cycle > released + RELEASE_DELAY]
+    sent = unpack_counts(fix["slot_count"])[slot]
+    log(dut, f"basket {number}: slot {slot} released in cycle {released}, answers in cycles {times}, "
+             f"check carries {sent}")
+    assert kept and len(kept) < len(times), f"basket {number}: answers {times} do not straddle the restart"
+    assert any(cycle > released for cycle in times if cycle not in kept), \
+        f"basket {number}: no answer between the release and the restart"
+    assert sent == len(kept), f"basket {number}: slot {slot} count {sent}, expected {len(kept)}"
+    bench.check_rows(range(POPULATED), "after the swap with a release")
+
+
 @cocotb.test()
 async def test_swap_halted_critical(dut):
     """Swap onto set 1: a halted leg becomes critical, the CU changes, speculative reads set the slot counts."""
@@ -796,4 +873,3 @@ async def test_reset_mid_scrub(dut):
     counts = bench.counts()
     assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"after reset {counts}"
     bench.check_rows(range(POPULATED), "after reset")
-
