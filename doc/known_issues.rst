@@ -61,3 +61,10 @@ Open design points
   again by a new frame and a later read of the same pass returns it, the check leaves that slot's count 1 too low. The
   mask bit stays set, so the basket still waits while the slot is speculative. If the new frame is killed, its undo
   leaves the count at -1, which holds the basket back until the slot is released. No test covers this case.
+- A bank measures its release window from the cycle it applies a check, but the scrubber clears a released slot's
+  count only in a check that the bank takes more than 4 cycles after the release. A check taken within those 4 cycles
+  still carries the reads of the slot's earlier use. If the resolver then holds the bank for 4 cycles or more, the
+  check can be applied after the window and keeps those reads, so the freed slot is left with a count and a mask bit.
+  No test covers this case, and the bank bench fails a check held next to a release because it cannot place it.
+- The bank bench releases slots only while nothing is in flight, so its checks come at least 3 cycles after a release.
+  A release in the cycle a check is applied, and a release during a burst of updates, are not tested at the bank.
