@@ -243,6 +243,10 @@ module sng_accum_bank
   capture_t                                      capture_now;
   logic     [   SLOTS-1:0][RELEASE_WINDOW_W-1:0] released_q;
   logic     [   SLOTS-1:0]                       dropped_now;
+  logic     [   SLOTS-1:0]                       recent;
+  logic     [   SLOTS-1:0]                       held_drop_q;
+  logic                                          check_waiting;
+  logic                                          check_inside_q;
   capture_t                                      next_capture;
   logic                                          pass_match;
   logic                                          capture_hit;
@@ -258,7 +262,31 @@ module sng_accum_bank
   // that use have been answered, so a check that meets a release within that window drops the read count too. No
   // read of the slot's next use can have been answered within the window.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_released
-    assign dropped_now[slot] = ctl.slot_release[slot] || (released_q[slot] != '0);
+    assign recent[slot] = ctl.slot_release[slot] || (released_q[slot] != '0);
+  end
+
+  // Hold the drop from the cycle a check is first offered until it is applied, however long the bank stalls it
+  assign check_waiting = (fix.req_valid && (fix.req.op == FIX_CHECK)) || check_inside_q;
+  assign dropped_now   = recent | held_drop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_inside_q <= 1'b0;
+    end else if (fix_take && (fix.req.op == FIX_CHECK)) begin
+      check_inside_q <= 1'b1;
+    end else if (p1_valid && advance && (p1_op.op == OP_CHECK)) begin
+      check_inside_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_drop_q <= '0;
+    end else if (p1_valid && advance && (p1_op.op == OP_CHECK)) begin
+      held_drop_q <= '0;
+    end else if (check_waiting) begin
+      held_drop_q <= held_drop_q | recent;
+    end
   end
 
   always_comb begin

@@ -547,12 +547,9 @@ module sng_scrubber
           end
         end
 
-        // Keep restarting released slots' counts until the bank takes the check
         ST_SEND: begin
           if (fix_taken) begin
             state_q <= ST_WAIT;
-          end else begin
-            fix_q.slot_count <= release_count(fix_q.slot_count, slot_clear);
           end
         end
 
