@@ -1,0 +1,53 @@
+// Accumulator bank cover points
+
+module sng_accum_bank_cov #(
+    parameter int unsigned BANK = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic apply,
+    input logic newer_hit,
+    input logic older_hit
+);
+
+  typedef enum int unsigned {
+    MERGE_ONE,
+    MERGE_TWO
+  } merge_e;
+
+  // Merges of a read with the rows still in flight, per bank
+  covergroup cg_bank_merge with function sample (int unsigned bank, merge_e merge);
+    cp_bank: coverpoint bank {
+      bins bank0 = {0};
+      bins bank1 = {1};
+      bins bank2 = {2};
+      bins bank3 = {3};
+      bins bank4 = {4};
+      bins bank5 = {5};
+      bins bank6 = {6};
+      bins bank7 = {7};
+    }
+    cp_merge: coverpoint merge {bins one_row = {MERGE_ONE}; bins two_rows = {MERGE_TWO};}
+    x_bank_merge: cross cp_bank, cp_merge;
+  endgroup
+
+  cg_bank_merge u_merge = new();
+
+  // Sample each applied access that met a row in flight
+  always @(posedge clk) begin
+    if (rst_n && apply && (newer_hit || older_hit)) begin
+      u_merge.sample(BANK, (newer_hit && older_hit) ? MERGE_TWO : MERGE_ONE);
+    end
+  end
+
+endmodule
+
+bind sng_accum_bank sng_accum_bank_cov #(
+    .BANK(BANK)
+) u_cov (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .apply    (p1_valid && advance),
+    .newer_hit(p2_valid && (basket_row(p2.basket) == p1_row)),
+    .older_hit(p3_valid && (p3_row == p1_row))
+);

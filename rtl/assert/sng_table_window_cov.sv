@@ -1,0 +1,71 @@
+// Table command cover points
+
+module sng_table_window_cov
+  import sng_pkg::*;
+  import sng_regs_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     done,
+    input tbl_cmd_t cmd,
+    input logic     error,
+    input logic     timeout
+);
+
+  typedef enum int unsigned {
+    RESULT_OK,
+    RESULT_ERROR
+  } result_e;
+
+  // Each table and operation, with its answer
+  covergroup cg_table_command with function sample (
+      table_e table_sel, host_op_e op, result_e result
+  );
+    cp_table: coverpoint table_sel {
+      bins symbol = {TBL_SYMBOL};
+      bins leg_config = {TBL_LEG_CONFIG};
+      bins leg_state = {TBL_LEG_STATE};
+      bins list0 = {TBL_LIST0};
+      bins list1 = {TBL_LIST1};
+      bins basket = {TBL_BASKET};
+      bins basket_init = {TBL_BASKET_INIT};
+      bins scrub_list0 = {TBL_SCRUB_LIST0};
+      bins scrub_list1 = {TBL_SCRUB_LIST1};
+      bins scrub_basket = {TBL_SCRUB_BASKET};
+      bins indirect = {TBL_INDIRECT};
+      bins channel = {TBL_CHANNEL};
+    }
+    cp_op: coverpoint op {
+      bins read = {HOST_READ};
+      bins write = {HOST_WRITE};
+      bins insert = {HOST_INSERT};
+      bins delete = {HOST_DELETE};
+    }
+    cp_result: coverpoint result {bins ok = {RESULT_OK}; bins error = {RESULT_ERROR};}
+    x_table_result: cross cp_table, cp_result;
+    x_op_result: cross cp_op, cp_result;
+  endgroup
+
+  cg_table_command u_command = new();
+
+  // Sample each finished command
+  always @(posedge clk) begin
+    if (rst_n && done) begin
+      u_command.sample(cmd.table_sel, cmd.op, error ? RESULT_ERROR : RESULT_OK);
+    end
+  end
+
+  // Command withdrawn at the time limit
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) done && timeout);
+
+endmodule
+
+bind sng_table_window sng_table_window_cov u_cov (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .done   (done),
+    .cmd    (cmd),
+    .error  (error),
+    .timeout(timeout)
+);
