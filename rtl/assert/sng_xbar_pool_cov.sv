@@ -10,7 +10,7 @@ module sng_xbar_pool_cov #(
     input logic                           clk,
     input logic                           rst_n,
     input logic [  INPUTS-1:0]            need,
-    input logic [  INPUTS-1:0]            reserved_request,
+    input logic [  INPUTS-1:0]            take,
     input logic [  INPUTS-1:0]            shared_request,
     input logic [  INPUTS-1:0]            alloc,
     input logic [  INPUTS-1:0][CNT_W-1:0] held,
@@ -18,11 +18,14 @@ module sng_xbar_pool_cov #(
 );
 
   logic [INPUTS-1:0] at_cap;
+  logic [INPUTS-1:0] on_reserved;
 
-  // Inputs that want an entry but already hold their cap
+  // Inputs that want an entry but already hold their cap, and inputs that take an update into their
+  // reserved entry, the only one they hold
   always_comb begin
     for (int unsigned index = 0; index < INPUTS; index++) begin
       at_cap[index] = need[index] && held[index] == CNT_W'(CAP);
+      on_reserved[index] = take[index] && held[index] == CNT_W'(1);
     end
   end
 
@@ -38,10 +41,9 @@ module sng_xbar_pool_cov #(
   c_input_cap :
   cover property (@(posedge clk) disable iff (!rst_n) |at_cap);
 
-  // An idle input served from its reserved entry while the shared part is full
+  // An input moving on its reserved entry alone while the shared part is full
   c_reserved_entry :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    |(reserved_request & alloc) && shared_used == SHARED_W'(SHARED));
+  cover property (@(posedge clk) disable iff (!rst_n) |on_reserved && shared_used == SHARED_W'(SHARED));
 
 endmodule
 
@@ -52,12 +54,12 @@ bind sng_xbar_pool sng_xbar_pool_cov #(
     .SHARED_W(SHARED_W),
     .CNT_W   (CNT_W)
 ) u_cov (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .need            (need),
-    .reserved_request(reserved_request),
-    .shared_request  (shared_request),
-    .alloc           (alloc),
-    .held            (held_q),
-    .shared_used     (shared_used_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .need          (need),
+    .take          (take),
+    .shared_request(shared_request),
+    .alloc         (alloc),
+    .held          (held_q),
+    .shared_used   (shared_used_q)
 );
