@@ -27,15 +27,18 @@ Missed targets and checks not run
 Open design points
 ------------------
 
-- A large basket under steady traffic may never finish a scrub or a weight swap, because any update to the basket
-  during its recompute forces a retry (design review S6). During a swap the basket stays marked rebuilding and
-  cannot trigger.
-- The symbol lookup keeps two copies of each cuckoo way so that host updates never delay a lookup. This doubles the
-  lookup memory.
+- A table command accepted after a scrub pass has sent its check, and before the bank has answered it, does not abort
+  the pass. The check carries values read before the command, so a spoiling command in that window is corrected only
+  by the basket's next pass.
+- The scrub bench checks the scrubber against Python models of the slices' read ports and the banks' capture rows.
+  The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
 - The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
   the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
   Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
   yet.
+- Symbol table commands share the read port of the one table copy with lookups. Under a lookup in every cycle each
+  command read waits 64 cycles, so an insert of 31 or 32 moves answers after 4,160 or 4,292 cycles, past the
+  4,096-cycle table command timeout, and the host sees ``TIMEOUT`` for a command that the slice still completes.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
 - The formal proofs of the crossbar are at small sizes (4 by 4 for the matching and the wait bound, 2 by 2 for the
