@@ -20,9 +20,35 @@ Missed targets and checks not run
 - The accumulator bank did not route in three layout attempts (best run: 820 router violations on M4 at the
   register-file macros' pin edges, ``make pnr-unit``).
 - The resolver, scrubber, symbol lookup, leg state, register block and NAV publisher have not been laid out.
-- The cover points of the test plan are not written yet, so ``make coverage`` checks lines and branches only.
 - The top-level hot-leg case with every basket firing is measured only in the long bench, outside CI, and only by
   reading a basket row back (575 cycles including the read interval), because no port shows the end of a walk.
+
+Cover points not hit
+--------------------
+
+``make coverage`` reports each point below as a known miss. In the last full run (default seed, every CI bench under
+Verilator) 251 of 271 points were hit.
+
+- ``cover::cg_bank_merge.x_bank_merge.bank1_x_two_rows``, ``cover::cg_bank_merge.x_bank_merge.bank2_x_two_rows``,
+  ``cover::cg_bank_merge.x_bank_merge.bank6_x_two_rows`` and ``cover::cg_bank_merge.x_bank_merge.bank7_x_two_rows``:
+  a merge with two rows in flight needs three updates of one basket on consecutive cycles. The bank bench runs bank 3
+  only, and the top-level traffic does this on banks 0, 4 and 5 only.
+- ``cover::cg_twin_verdict.x_kind_copy_status.halt_x_copy_a_x_kill`` and
+  ``cover::cg_twin_verdict.x_kind_copy_status.halt_x_copy_b_x_kill``: no test sends a halt record in a frame whose
+  kill verdict the tracker already holds when the record reaches the head of its lane.
+- ``cover::cg_twin_verdict.x_kind_copy_status.resume_x_copy_b_x_kill``: the same for a resume record on copy B.
+- ``cover::cg_verdict_reason.cp_reason.length``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_length`` and
+  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_length``: the tracker and top-level benches kill frames only by
+  FCS, truncation and UDP checksum faults. The parser bench raises the length kill but has no tracker.
+- ``cover::cg_verdict_reason.cp_reason.maxlen``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_maxlen`` and
+  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_maxlen``: the same for the maximum-length kill.
+- ``cover::cg_verdict_reason.cp_reason.overflow``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_overflow`` and
+  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_overflow``: the same for the lane FIFO overflow kill.
+- ``cover::cg_verdict_reason.cp_reason.timeout``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_timeout`` and
+  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_timeout``: the same for the frame timeout kill.
+- ``cover::sng_leg_state_cov.c_kill_scan_skipped``: no bench kills a buffered entry whose leg the staleness scanner
+  stepped over. The scanner gets a ticket every 16 cycles, and in the slice and top-level benches no killed entry was
+  still buffered when the scanner reached its leg.
 
 Open design points
 ------------------
