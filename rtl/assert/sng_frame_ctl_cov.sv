@@ -13,7 +13,7 @@ module sng_frame_ctl_cov
   slot_state_e [SLOTS-1:0] last_state_q;
   logic                    all_taken;
 
-  // Slot transitions, written as the old state above the new one
+  // Slot transitions, the old state in the high bits
   covergroup cg_slot_move with function sample (slot_state_e from_state, slot_state_e to_state);
     cp_move: coverpoint {
       from_state, to_state
