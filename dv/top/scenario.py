@@ -56,18 +56,21 @@ class Universe:
         self.ip_id = [0] * LANES
         self.tables = None
         self.indirect = [i % SLICES for i in range(256)]
+        self.held = set()               # instruments whose symbol the bring-up leaves out
 
     def shuffle_slices(self):
         """A non-default indirection table, so routing depends on the table and the seed."""
         self.indirect = [self.rng.randrange(SLICES) for _ in range(256)]
 
     # Instruments and baskets
-    def instrument(self, name, venue=0, channel=0, reference=1_000_000, band=DEFAULT_BAND, slice_index=None):
-        while True:
-            ident = self.rng.getrandbits(64)
-            routed = self.indirect[slice_hash(ident, self.hash_seed)]
+    def instrument(self, name, venue=0, channel=0, reference=1_000_000, band=DEFAULT_BAND, slice_index=None,
+                   ident=None):
+        while ident is None:
+            candidate = self.rng.getrandbits(64)
+            routed = self.indirect[slice_hash(candidate, self.hash_seed)]
             if slice_index is None or routed == slice_index:
-                break
+                ident = candidate
+        routed = self.indirect[slice_hash(ident, self.hash_seed)]
         leg = self.next_leg[routed]
         self.next_leg[routed] += 1
         instrument = Instrument(name, ident, routed, leg, venue, channel, reference, band)
@@ -104,7 +107,8 @@ class Universe:
             config = LegConfig(item.venue, item.channel, item.band, 0, (tuple(lists[0][name]), tuple(lists[1][name])))
             leg = Leg(config, reference=item.reference, reference_valid=item.reference is not None)
             tables.legs[(item.slice, item.leg)] = leg
-            tables.symbols[item.ident] = (item.slice, item.leg)
+            if name not in self.held:
+                tables.symbols[item.ident] = (item.slice, item.leg)
         for number in range(1024):
             tables.baskets[number] = Basket(BasketConfig(enable=False))
         for number, plan in self.baskets.items():
@@ -147,9 +151,10 @@ class Universe:
         log(f"lists loaded: {sum(sum(rows) for rows in next_row)} rows")
 
         for name, item in self.instruments.items():
-            response = await host.insert_symbol(item.slice, item.ident, item.leg)
-            placed = (response >> 76) & 1, (response >> 64) & 0xFFF, response & ((1 << 64) - 1)
-            assert placed == (1, item.leg, item.ident), f"symbol insert of {name} answered {response:#x}"
+            if name not in self.held:
+                response = await host.insert_symbol(item.slice, item.ident, item.leg)
+                placed = (response >> 76) & 1, (response >> 64) & 0xFFF, response & ((1 << 64) - 1)
+                assert placed == (1, item.leg, item.ident), f"symbol insert of {name} answered {response:#x}"
             leg = tables.legs[(item.slice, item.leg)]
             await host.write_leg_config(item.slice, item.leg, leg.config, pointers[name])
             if item.reference is not None:
