@@ -26,6 +26,7 @@ class OutputChecker:
         self.first_cycle = {}
         self.unjudged = set()
         self.judge_before = None               # cycle after which committed triggers are not justified
+        self.exact_classes = set()             # twin classes compared exactly even when the test is not exact
 
     def message(self, kind, tag, basket, side, price, cycle=0):
         if kind == TRIGGER:
@@ -99,7 +100,7 @@ class OutputChecker:
         for frame, triggers in matched.values():
             if frame.verdict != "commit":
                 continue
-            if self.exact:
+            if self.exact or twin_class(frame) in self.exact_classes:
                 classes[twin_class(frame)][0].extend(triggers)
             else:
                 for basket, side, price in triggers:
@@ -108,8 +109,8 @@ class OutputChecker:
                     if not self._justified(frame, basket, side, price):
                         self.errors.append(f"lane {frame.lane} frame {frame.index}: trigger basket {basket} "
                                            f"side {side} price {price} not justified by the model")
-        if self.exact:
-            for (venue, records), (seen, wanted) in classes.items():
+        for (venue, records), (seen, wanted) in classes.items():
+            if self.exact or (venue, records) in self.exact_classes:
                 if Counter(seen) != Counter(wanted):
                     first = records[0] if records else None
                     self.errors.append(f"venue {venue} frame with {first}: triggers {sorted(seen)}, "
