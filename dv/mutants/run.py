@@ -75,9 +75,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--table", type=Path, default=TABLE)
     args = parser.parse_args()
 
-    with TABLE.open() as handle:
+    with args.table.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     selected = [r for r in rows if r["test"] and (not args.ids or r["id"] in args.ids)]
     waived = [r for r in selected if r["test"].startswith("waived")]
