@@ -1,16 +1,28 @@
 # Top-level tests, traffic set
 
+import random
 from collections import Counter
 
 import pyuvm
+from cocotb.triggers import ClockCycles
 
 from bankmon import BankMonitor
-from bench import TopTest
-from scenario import Universe
+from bench import TopTest, bit
+from cuckoo import CuckooTable, placed_id, response_fields
+from feed import VenueFeed
+from model import BasketConfig
+from model.hashes import bucket_hash
+from regs import SYMBOL, OP_READ, OP_INSERT, OP_DELETE, SYMBOL_SEARCH, counter_address
+from scenario import Universe, SLICES
 from steps import P, Steps
-from traffic import hot_leg_universe
+from traffic import RandomTraffic, hot_leg_universe, line_rate_universe
 
 HOT_LEG_TARGET = 560
+LINE_RATE_PERIOD = 10.05
+TRIGGER_QUEUE = 128
+SCANNER_SWEEP = 40_960
+QUIET_THRESHOLD = 1 << 62
+FIRE_THRESHOLD = -(1 << 62)
 
 
 @pyuvm.test()
@@ -47,3 +59,379 @@ class HotLegEveryBasketTest(TopTest, Steps):
         assert len(fired) == 1024, f"{len(fired)} triggers, expected 1024"
         assert last <= HOT_LEG_TARGET, f"last hot-leg update applied {last} cycles after the tick"
         self.baskets_to_check = list(range(0, 1024, 37)) + [1023]
+
+
+def symbol_group(universe, rng, number, slice_index, deep=False):
+    """Live legs that fill both buckets of a held ID, so that its insert must move a live ID.
+
+    The held ID N shares its way 0 bucket with P1, P2, Q1 and Q2 and its way 1 bucket with Q1 and Q2. Its insert
+    moves P1 to P1's way 1 bucket. In a deep group that bucket is held by R1 and R2, which share their way 0 bucket
+    with S1 and S2, so the insert moves S2, R1 and P1.
+    """
+    u = universe
+    venue = number % 2
+    channel = 8 + number
+    used = {bucket_hash(item.ident, way) for item in u.instruments.values() if item.slice == slice_index
+            for way in (0, 1)}
+
+    def fresh():
+        bucket = rng.choice([b for b in range(1024) if b not in used])
+        used.add(bucket)
+        return bucket
+
+    hashes = [h for h in range(256) if u.indirect[h] == slice_index]
+
+    def make(label, way0, way1):
+        ident = placed_id(rng, rng.choice(hashes), u.hash_seed, way0, way1)
+        return u.instrument(f"G{number}{label}", venue, channel, ident=ident).name
+
+    names = []
+    moved = []
+    share0, share1 = fresh(), fresh()
+    if deep:
+        inner, landing = fresh(), fresh()
+        names += [make("S1", inner, fresh()), make("S2", inner, fresh())]
+        names += [make("R1", inner, landing), make("R2", inner, landing)]
+        moved += [names[1], names[2]]
+    else:
+        landing = fresh()
+    names += [make("P1", share0, landing), make("P2", share0, fresh())]
+    moved.append(f"G{number}P1")
+    names += [make("Q1", share0, share1), make("Q2", share0, share1)]
+    held = make("N", share0, share1)
+    u.held.add(held)
+
+    members = [(name, rng.choice([-1, 1]) * rng.randint(1, 20_000), rng.random() < 0.3) for name in names + [held]]
+    u.basket(8 + 16 * number, members, f"ETF{number}", rng.randint(1, 100), rng.randint(-10 ** 12, 10 ** 12),
+             BasketConfig(True, 1 << 62, 1 << 62, 0))
+    return {"venue": venue, "slice": slice_index, "names": names, "held": held, "moved": moved}
+
+
+@pyuvm.test()
+class SymbolChurnTest(TopTest, Steps):
+    """Symbol inserts that move live IDs, deletes and re-inserts while all four lanes run at line rate."""
+
+    cycle_budget = 600_000
+    groups = 8
+    settle_gap = 300
+
+    async def scenario(self):
+        u = self.universe = line_rate_universe(Universe(seed=41))
+        rng = random.Random(41)
+        groups = [symbol_group(u, rng, number, number % SLICES, deep=number >= SLICES) for number in range(self.groups)]
+        await self.bring_up(u)
+        host = self.env.host
+
+        # Mirror the bring-up inserts
+        tables = [CuckooTable() for _ in range(SLICES)]
+        for name, item in u.instruments.items():
+            if name not in u.held:
+                tables[item.slice].insert(item.ident)
+
+        live = {venue: [n for n in u.line_rate_legs if n.startswith(f"V{venue}")] for venue in range(2)}
+        for group in groups:
+            live[group["venue"]] += group["names"]
+        absent = {venue: [g["held"] for g in groups if g["venue"] == venue] for venue in range(2)}
+        focus = {0: [], 1: []}
+        focus_share = {0: 0.6, 1: 0.6}
+        price = {name: P for name in u.instruments}
+        self.misses = 0
+
+        def choose(venue):
+            roll = rng.random()
+            if absent[venue] and roll < 0.05:
+                name = rng.choice(absent[venue])
+            elif focus[venue] and roll < focus_share[venue]:
+                name = rng.choice(focus[venue])
+            else:
+                name = rng.choice(live[venue])
+            if name in absent[venue]:
+                self.misses += 1
+            price[name] += rng.randint(-300, 300)
+            return u.quote(name, price[name], price[name] + rng.randint(0, 200))
+
+        feeds = [VenueFeed(self, venue, choose) for venue in range(2)]
+        for feed in feeds:
+            feed.start()
+        await ClockCycles(self.dut.clk, 500)
+
+        for group in groups:
+            venue, slice_index, held = group["venue"], group["slice"], group["held"]
+            item = u.instruments[held]
+
+            # Insert with the IDs that must move ticking hard
+            absent[venue].remove(held)
+            focus[venue] = group["moved"]
+            focus_share[venue] = 0.9
+            await ClockCycles(self.dut.clk, self.settle_gap)
+            expected = tables[slice_index].insert(item.ident)
+            _, word = await host.table(SYMBOL, OP_INSERT, 0, slice_index, item.ident | (item.leg << 64))
+            focus_share[venue] = 0.6
+            await self.check_response("insert", held, word, expected, present=0)
+            self.model.tables.symbols[item.ident] = (slice_index, item.leg)
+            await self.check_places(group, tables[slice_index])
+            live[venue].append(held)
+            focus[venue] = [held]
+            await ClockCycles(self.dut.clk, 400)
+
+            # Delete once its records have drained, then send it while absent
+            live[venue].remove(held)
+            focus[venue] = []
+            await ClockCycles(self.dut.clk, self.settle_gap)
+            place = tables[slice_index].delete(item.ident)
+            _, word = await host.table(SYMBOL, OP_DELETE, 0, slice_index, item.ident)
+            await self.check_response("delete", held, word, (place, 0), present=1)
+            del self.model.tables.symbols[item.ident]
+            absent[venue].append(held)
+            focus[venue] = [held]
+            await ClockCycles(self.dut.clk, 200)
+
+            # Insert it again
+            absent[venue].remove(held)
+            focus[venue] = []
+            await ClockCycles(self.dut.clk, self.settle_gap)
+            expected = tables[slice_index].insert(item.ident)
+            _, word = await host.table(SYMBOL, OP_INSERT, 0, slice_index, item.ident | (item.leg << 64))
+            await self.check_response("re-insert", held, word, expected, present=0)
+            self.model.tables.symbols[item.ident] = (slice_index, item.leg)
+            live[venue].append(held)
+            await self.check_places(group, tables[slice_index])
+
+        for feed in feeds:
+            await feed.stop()
+        await self.quiesce()
+
+        periods = [feed.period(lane) for feed in feeds for lane in feed.lanes]
+        miss_count = sum([await host.read(counter_address("slice", s, "LOOKUP_MISS")) for s in range(SLICES)])
+        frames = sum(len(feed.items) for feed in feeds)
+        self.say(f"MEASURED symbol churn at line rate: {frames} frames, one every {max(periods):.2f} cycles on the "
+                 f"slowest lane, {miss_count} lookup misses for {self.misses} records of absent IDs")
+        assert max(periods) <= LINE_RATE_PERIOD, f"lanes ran at one frame every {periods} cycles"
+        assert miss_count == self.misses, f"{miss_count} lookup misses, {self.misses} records of absent IDs"
+
+    async def check_response(self, action, name, word, expected, present):
+        assert expected is not None, f"the table model refuses the {action} of {name}"
+        place, moves = expected
+        item = self.universe.instruments[name]
+        got = response_fields(word)
+        want = {"ident": item.ident, "leg": item.leg, "valid": 1, "place": place, "moves": moves, "present": present}
+        self.say(f"{action} of {name}: place {got['place']}, {got['moves']} moves")
+        assert got == want, f"{action} of {name} answered {got}, expected {want}"
+
+    async def check_places(self, group, table):
+        """Every ID of the group is found where the table model put it."""
+        for name in group["names"] + [group["held"]]:
+            ident = self.universe.instruments[name].ident
+            if ident not in table.place_of:
+                continue
+            _, word = await self.env.host.table(SYMBOL, OP_READ, SYMBOL_SEARCH, group["slice"], ident)
+            got = response_fields(word)
+            assert got["valid"] and got["ident"] == ident and got["place"] == table.place_of[ident], \
+                f"search of {name} found {got}, expected place {table.place_of[ident]}"
+
+
+def one_bank_universe(universe, bank):
+    """Leg L and ETF E on every basket of one bank, which all fire together; leg M on baskets of another bank."""
+    u = universe
+    u.instrument("L", 0, 0)
+    u.instrument("E", 0, 1)
+    u.instrument("M", 1, 0)
+    for number in range(bank, 1024, 8):
+        u.basket(number, [("L", 10, True)], "E", 10, config=BasketConfig(True, 1, 1, 0))
+    for number in range((bank + 2) % 8, 1024, 64):
+        u.basket(number, [("M", 7, False)], None, config=BasketConfig(False))
+    return u
+
+
+@pyuvm.test()
+class BlockedBankTest(TopTest, Steps):
+    """Every trigger lands on one bank while the trigger stream is held until that bank stalls; no record is lost."""
+
+    cycle_budget = 600_000
+    bank = 3
+    ticks = 4
+    stall_cycles = 400
+
+    async def scenario(self):
+        u = self.universe = one_bank_universe(Universe(seed=43), self.bank)
+        await self.bring_up(u)
+        await self.frame([u.quote("E", P - 50, P + 50)], lanes=(0, 1))
+        await self.frame([u.quote("L", P, P)], lanes=(0, 1))
+        await self.frame([u.quote("M", P, P + 10)], lanes=(2, 3))
+        assert not self.triggers(), "a trigger before the stream was held"
+
+        # Hold the stream, then fire every basket of the bank, buy and sell in turn
+        sink = self.env.triggers.sink
+        sink.clear_pause_generator()
+        sink.pause = True
+        monitor = BankMonitor(self.dut)
+        monitor.start()
+        items = []
+        for index in range(self.ticks):
+            bid = P + 100 if index % 2 == 0 else P - 300
+            record = u.quote("L", bid, bid + 100)
+            items += [self.item(lane, u.frame(lane, [record]), idle_after=40) for lane in (0, 1)]
+            record = u.quote("M", P + index, P + index + 10)
+            items += [self.item(lane, u.frame(lane, [record]), idle_after=40) for lane in (2, 3)]
+        await self.send(items, wait=False)
+
+        # Wait for the bank to stall behind its full trigger queue
+        for _ in range(200):
+            await ClockCycles(self.dut.clk, 20)
+            if monitor.stalls[self.bank] >= self.stall_cycles:
+                break
+        applied = sum(1 for _, bank, kind, _ in monitor.updates if bank == self.bank and kind == "tick")
+        assert monitor.stalls[self.bank] >= self.stall_cycles, \
+            f"bank {self.bank} never stalled: {applied} updates applied, {monitor.stalls[self.bank]} cycles held"
+        assert bit(self.dut.m_trig_tvalid) == 1, "no trigger waiting while the stream is held"
+        waiting = int(self.dut.m_trig_tdata.value)
+        await ClockCycles(self.dut.clk, 300)
+        still = sum(1 for _, bank, kind, _ in monitor.updates if bank == self.bank and kind == "tick")
+        assert bit(self.dut.m_trig_tvalid) == 1 and int(self.dut.m_trig_tdata.value) == waiting, \
+            "the waiting trigger changed while tready was low"
+        assert still == applied, f"bank {self.bank} applied {still - applied} updates while stalled"
+        other = sum(1 for _, bank, kind, _ in monitor.updates if bank != self.bank)
+        self.say(f"MEASURED blocked bank: {applied} updates applied to bank {self.bank} before it stalled "
+                 f"(queue of {TRIGGER_QUEUE} triggering evaluations), {other} updates to other banks meanwhile")
+        assert applied >= TRIGGER_QUEUE, f"bank {self.bank} stalled after {applied} updates"
+
+        # Release the stream and let the block drain
+        self.env.triggers.set_pause(None)
+        await self.quiesce()
+        monitor.stop()
+        fired = self.triggers()
+        self.say(f"after the release: {len(fired)} triggers, expected {self.ticks * 128}")
+        assert len(fired) == self.ticks * 128, f"{len(fired)} triggers, expected {self.ticks * 128}"
+
+
+@pyuvm.test()
+class RandomProbeTest(TopTest, Steps):
+    """Random traffic in rounds; at each drained quiet point every enabled basket is re-armed and fired once."""
+
+    exact = False
+    trigger_ready = 60
+    seed = 601
+    rounds = 2
+    events = 120
+    gaps = True
+    baskets = 48
+    cycle_budget = 1_500_000
+    idle_budget = 80_000
+
+    async def scenario(self):
+        traffic = self.traffic = RandomTraffic(self, self.seed, gaps=self.gaps, baskets=self.baskets)
+        self.universe = traffic.universe
+        self.swept_gaps = 0
+        await self.bring_up(self.universe)
+        await traffic.open()
+        for round_index in range(self.rounds):
+            await traffic.run(self.events)
+            await self.quiesce()
+            await self.probe(round_index)
+
+    def gaps_declared(self):
+        return sum(self.model.counters.low.get(("track", venue, "GAP"), 0) for venue in range(2))
+
+    async def close_gaps(self):
+        """Ends every channel that lost its last sequence numbers with a heartbeat, so its gap is declared now."""
+        u = self.universe
+        lost = [(venue, channel) for (venue, channel), following in sorted(u.sequence.items())
+                if (venue, channel) in self.model.channels and self.model.channels[(venue, channel)].synced
+                and self.model.channels[(venue, channel)].next_seq < following]
+        for venue, channel in lost:
+            await self.frame([u.heartbeat(venue, channel)], lanes=(2 * venue, 2 * venue + 1))
+        if lost:
+            await self.quiesce()
+        # A sweep begun after the gap can start up to one sweep later, so wait for two
+        if self.gaps_declared() > self.swept_gaps:
+            self.say(f"{self.gaps_declared()} gaps declared, waiting for the scanners' sweep")
+            for _ in range((2 * SCANNER_SWEEP + 2048) // 1000):
+                await ClockCycles(self.dut.clk, 1000)
+                self.watchdog.progress()
+            self.model.sweep_done()
+            self.swept_gaps = self.gaps_declared()
+
+    async def set_thresholds(self, configs):
+        for number, config in configs.items():
+            await self.env.host.write_basket_config(number, config)
+            self.model.tables.baskets[number].config = config
+
+    async def send_exact(self, by_venue):
+        """Sends one frame per record list on both lanes of its venue, all at once, and compares them exactly."""
+        items = []
+        for venue, frames in by_venue.items():
+            for records in frames:
+                items += [self.item(lane, self.universe.frame(lane, records), idle_after=8)
+                          for lane in (2 * venue, 2 * venue + 1)]
+        await self.send(items)
+        checker = self.env.board.checker
+        for item in items:
+            checker.exact_classes.add(checker._twin_class(item.frame))
+        await self.quiesce()
+        return items
+
+    def moved_snapshot(self, name, rng):
+        item = self.universe.instruments[name]
+        leg = self.model.tables.legs[(item.slice, item.leg)]
+        while True:
+            bid = leg.reference + rng.randint(-2000, 2000)
+            if bid != leg.bid and bid > 0:
+                break
+        return self.universe.snapshot(name, bid, bid + 100)
+
+    async def probe(self, round_index):
+        u, model = self.universe, self.model
+        rng = random.Random(self.seed * 100 + round_index)
+        await self.close_gaps()
+        original = {number: model.tables.baskets[number].config for number in u.baskets}
+
+        # Re-arm every side and make every leg fresh
+        await self.set_thresholds({n: BasketConfig(c.enable, QUIET_THRESHOLD, QUIET_THRESHOLD, c.coverage_threshold)
+                                   for n, c in original.items()})
+        frames = {}
+        for venue in range(2):
+            names = [n for n in self.traffic.legs[venue]]
+            frames[venue] = [[self.moved_snapshot(n, rng) for n in names[start:start + 4]]
+                             for start in range(0, len(names), 4)]
+        await self.send_exact(frames)
+
+        # Fire both sides of every basket from its ETF
+        await self.set_thresholds({n: BasketConfig(c.enable, FIRE_THRESHOLD, FIRE_THRESHOLD, c.coverage_threshold)
+                                   for n, c in original.items()})
+        etfs = {venue: [[self.moved_snapshot(n, rng)] for n in self.traffic.legs[venue] if n.startswith("ETF")]
+                for venue in range(2)}
+        start = len(self.env.board.messages)
+        blocked = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
+        items = await self.send_exact(etfs)
+        blocked = await self.env.host.read(counter_address("out", 0, "BLOCKED")) - blocked
+        tags = {item.frame.tag for item in items}
+        seen = sum(1 for m in self.env.board.messages[start:] if m.kind == 0 and m.tag in tags)
+        frames_sent = {id(item.frame) for item in items}
+        wanted = sum(1 for frame, _ in model.triggers if id(frame) in frames_sent)
+        ready = sum(1 for n in u.baskets if model.tables.baskets[n].gates_open())
+        self.say(f"probe {round_index}: {ready} of {len(u.baskets)} baskets open, {wanted} triggers expected, "
+                 f"{seen} seen, {blocked} sides blocked")
+        assert wanted == 2 * ready, f"the model fires {wanted} sides of {ready} open baskets"
+        assert seen == wanted, f"probe {round_index}: {seen} triggers, expected {wanted}"
+        await self.set_thresholds(original)
+
+
+@pyuvm.test()
+class RandomProbeSlowStreamTest(RandomProbeTest):
+    """Random traffic without gaps under a trigger stream that is ready one cycle in four."""
+
+    seed = 602
+    gaps = False
+    trigger_ready = 25
+    events = 100
+
+
+@pyuvm.test()
+class RandomProbeGapsTest(RandomProbeTest):
+    """Random traffic with gaps on another seed and universe size."""
+
+    seed = 603
+    trigger_ready = 50
+    rounds = 1
+    events = 160
+    baskets = 64
