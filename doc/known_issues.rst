@@ -21,8 +21,13 @@ Missed targets and checks not run
   register-file macros' pin edges, ``make pnr-unit``).
 - The resolver, scrubber, symbol lookup, leg state, register block and NAV publisher have not been laid out.
 - The cover points of the test plan are not written yet, so ``make coverage`` checks lines and branches only.
-- The top-level hot-leg case with every basket firing is measured only in the long bench, outside CI, and only by
-  reading a basket row back (575 cycles including the read interval), because no port shows the end of a walk.
+- Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
+  from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
+  quiet points, where every enabled basket is re-armed and then fired once from its ETF.
+- The reference model lifts the trigger inhibit of a gap 45,000 cycles after the gap, but a scanner sweep begun after
+  the gap can end up to two sweeps (about 82,000 cycles) after it. In ``top_traffic::RandomProbeTest`` a probe fired
+  51,000 cycles or more after the last gap made no trigger, so the probes wait two sweeps. The rule-based random tests of
+  ``top`` and ``top_long`` still use 45,000 cycles and would not notice a longer inhibit.
 
 Open design points
 ------------------
