@@ -25,9 +25,10 @@ Missed targets and checks not run
   from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
   quiet points, where every enabled basket is re-armed and then fired once from its ETF.
 - The reference model lifts the trigger inhibit of a gap 45,000 cycles after the gap, but a scanner sweep begun after
-  the gap can end up to two sweeps (about 82,000 cycles) after it. In ``top_traffic::RandomProbeTest`` a probe fired
-  51,000 cycles or more after the last gap made no trigger, so the probes wait two sweeps. The rule-based random tests of
-  ``top`` and ``top_long`` still use 45,000 cycles and would not notice a longer inhibit.
+  the gap can end up to two sweeps (about 82,000 cycles) after it. A probe of ``RandomProbeTest`` (bench
+  ``top_traffic``, seed 601) fired 51,000 cycles or more after the last gap made no trigger, so the probes now wait
+  two sweeps. The rule-based random tests of ``top`` and ``top_long`` still use 45,000 cycles and would not notice a
+  longer inhibit.
 
 Open design points
 ------------------
