@@ -342,6 +342,13 @@ class RandomProbeTest(TopTest, Steps):
             await self.frame([u.heartbeat(venue, channel)], lanes=(2 * venue, 2 * venue + 1))
         if lost:
             await self.quiesce()
+
+        # The probe is exact only while the block's gaps are the model's
+        values = await self.env.host.read_counters(("track",))
+        for venue in range(2):
+            got = values[("track", 2 * venue, "GAP")] + values[("track", 2 * venue + 1, "GAP")]
+            want = self.model.counters.low.get(("track", venue, "GAP"), 0)
+            assert got == want, f"venue {venue} declared {got} gaps, the model {want}"
         # A sweep begun after the gap can start up to one sweep later, so wait for two
         if self.gaps_declared() > self.swept_gaps:
             self.say(f"{self.gaps_declared()} gaps declared, waiting for the scanners' sweep")
