@@ -343,8 +343,11 @@ class RandomProbeTest(TopTest, Steps):
         if lost:
             await self.quiesce()
 
-        # The probe is exact only while the block's gaps are the model's
-        values = await self.env.host.read_counters(("track",))
+        # The probe is exact only while the block's gaps and kills are the model's
+        values = await self.env.host.read_counters(("parse", "track"))
+        for lane in range(4):
+            got = values[("parse", lane, "KILL_OVERFLOW")]
+            assert got == 0, f"lane {lane} killed {got} frames for overflow, which the model does not predict"
         for venue in range(2):
             got = values[("track", 2 * venue, "GAP")] + values[("track", 2 * venue + 1, "GAP")]
             want = self.model.counters.low.get(("track", venue, "GAP"), 0)

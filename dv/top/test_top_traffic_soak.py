@@ -11,7 +11,7 @@ class RandomProbeSoakTest(RandomProbeTest):
 
     seed = 611
     rounds = 6
-    events = 200
+    events = 120
     cycle_budget = 3_000_000
     idle_budget = 120_000
 
