@@ -138,6 +138,13 @@ class InavModel:
                 return
             lane = held[0]
             record, frame = self.lane_queue[lane][0]
+
+            # The twin lane's head on the same channel with a lower number reached its head first, so it declares
+            twin = lane ^ 1
+            if twin in held:
+                other, _ = self.lane_queue[twin][0]
+                if other.channel == record.channel and other.seq < record.seq:
+                    lane, record = twin, other
             venue = lane // 2
             channel = self.channels[(venue, record.channel)]
             channel.gap_epoch = (channel.gap_epoch + 1) & GAP_EPOCH_MASK
