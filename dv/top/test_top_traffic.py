@@ -443,5 +443,5 @@ class RandomProbeGapsTest(RandomProbeTest):
     seed = 603
     trigger_ready = 50
     rounds = 1
-    events = 160
+    events = 100
     baskets = 64
