@@ -29,6 +29,11 @@ Missed targets and checks not run
   ``top_traffic``, seed 601) fired 51,000 cycles or more after the last gap made no trigger, so the probes now wait
   two sweeps. The rule-based random tests of ``top`` and ``top_long`` still use 45,000 cycles and would not notice a
   longer inhibit.
+- A declared gap holds both lanes of its venue for ``GAP_HOLD`` cycles. Random traffic whose gaps follow each other
+  closely fills the lane record queue, and frames are killed for overflow, which the model does not predict (seed 603
+  with 160 events in one burst: nine gaps on venue 1 within 1,600 cycles, two frames killed on lane 2). The random
+  tests therefore keep a burst to 100 or 120 events, and each probe first checks that no frame was killed for
+  overflow.
 
 Open design points
 ------------------
