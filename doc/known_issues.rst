@@ -43,14 +43,29 @@ Open design points
   by the basket's next pass.
 - The scrub bench checks the scrubber against Python models of the slices' read ports and the banks' capture rows.
   The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
+- A scrub pass's drain barrier also waits for a frame that is still arriving on a lane. In the top_scrub bench
+  (SlowFrameDuringPassesTest), a committed frame of 41 records on a leg in no basket, sent at one beat every 16
+  cycles, held the pass of an empty basket open for 1,288 cycles, where such a pass otherwise takes 40 to 120. In the
+  R14 case (SwapSpeculativeLegTest) the rebuild's check therefore lands after the long frame's kill. Under line-rate
+  traffic the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
 - The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
   the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
   Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
   yet.
-- Symbol table commands share the read port of the one table copy with lookups. Under a lookup in every cycle each
-  command read waits 64 cycles, so an insert of 31 or 32 moves answers after 4,160 or 4,292 cycles, past the
-  4,096-cycle table command timeout, and the host sees ``TIMEOUT`` for a command that the slice still completes.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
-- The formal proofs of the crossbar are at small sizes (4 by 4 for the matching and the wait bound, 2 by 2 for the
-  pool); the 8 by 8 wait bound of the checker is argued by hand and checked in simulation only.
+- The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks in
+  ``make formal``. Run by hand, the checker's wait bound took 7.4 minutes of PDR at 5 by 5 (64 cycles), too long for
+  ``make formal``, and gave no answer in 40 minutes at 8 by 8 (259 cycles). The 8 by 8 bound is therefore argued by
+  hand and checked in simulation only.
+- The sequencer proof is bounded at 18 cycles. It runs one venue pipe with two channels, sequence numbers below 8,
+  a gap hold of 2 cycles and no host writes.
+- The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
+  and at most one closed frame waiting for its verdict behind the open one.
+- The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
+  carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
+- In a weight swap, a slot returned by a read may be released before the check. The leg pipeline model needs the
+  release to clear that slot from the open pass (the read's slot and the capture row's count change), or the check
+  sets a count and mask bit on a free slot. The specification does not state this yet.
+- During a weight swap an undo can reach the rebuilding basket without a count for its slot, because its tick walked
+  in the old weight set. The count then goes below 0 until the check. The specification does not state this yet.
