@@ -50,8 +50,10 @@ Open design points
   traffic the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
 - The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
   the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
-  Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
-  yet.
+  Crossbar, states why this does not matter at the block level. At the top level, BlockedBankTest of ``top_traffic``
+  holds the trigger stream until one bank has stalled behind its full trigger queue. Another bank took 48 of the 64
+  updates sent to it during the stall. No record was lost, and every trigger and basket agreed with the model after
+  the release.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
 - The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks in
