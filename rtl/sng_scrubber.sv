@@ -109,6 +109,23 @@ module sng_scrubber
     end
   end
 
+  // Delay slot releases past the leg pipeline's read answer, so that a released slot's count drops only the reads
+  // of its earlier use
+  localparam int unsigned RELEASE_DELAY = 4;
+
+  logic [RELEASE_DELAY-1:0][SLOTS-1:0] release_q;
+  logic [        SLOTS-1:0]            slot_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= '0;
+    end else begin
+      release_q <= {release_q[RELEASE_DELAY-2:0], ctl.slot_release};
+    end
+  end
+
+  assign slot_clear = release_q[RELEASE_DELAY-1];
+
   // Recompute the basket
   logic                             dot_start;
   logic                             dot_stop;
@@ -144,10 +161,26 @@ module sng_scrubber
       .leg_req_ready(leg_req_ready),
       .leg_rsp_valid(leg_rsp_valid),
       .leg_rsp      (leg_rsp),
+      .slot_clear   (slot_clear),
       .done         (dot_done),
       .order_error  (dot_order_error),
       .result       (sum)
   );
+
+  // Restart the counts of released slots
+  function automatic logic [SLOTS-1:0][SLOT_CNT_W-1:0] release_count(
+      input logic [SLOTS-1:0][SLOT_CNT_W-1:0] counts, input logic [SLOTS-1:0] clear);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (clear[slot]) begin
+        counts[slot] = '0;
+      end
+    end
+    return counts;
+  endfunction
+
+  logic [SLOTS-1:0][SLOT_CNT_W-1:0] cleared_count;
+
+  assign cleared_count = release_count(sum.slot_count, slot_clear);
 
   // Share the weight-set memories, host first
   logic [WEIGHT_SETS-1:0][      ENTRY_W-1:0] list_rd_data;
@@ -514,9 +547,12 @@ module sng_scrubber
           end
         end
 
+        // Keep restarting released slots' counts until the bank takes the check
         ST_SEND: begin
           if (fix_taken) begin
             state_q <= ST_WAIT;
+          end else begin
+            fix_q.slot_count <= release_count(fix_q.slot_count, slot_clear);
           end
         end
 
@@ -598,7 +634,7 @@ module sng_scrubber
             fix_q.etf_scaled_ask <= sum.etf_scaled_ask;
             fix_q.etf_raw_bid    <= sum.etf_raw_bid;
             fix_q.etf_raw_ask    <= sum.etf_raw_ask;
-            fix_q.slot_count     <= swapping_q ? sum.slot_count : '0;
+            fix_q.slot_count     <= swapping_q ? cleared_count : '0;
             state_q              <= ST_SEND;
           end
         end
