@@ -8,7 +8,10 @@ instead of failing the run.
 Failing tests
 -------------
 
-None listed.
+- ``scrub_release::test_swap_release_check_waiting``: the scrubber clears a released slot's read count in a swap
+  check that a bank has not taken yet, so the request word changes while it is offered, and the scrubber checker's
+  ``a_fix_hold`` assertion fails. The counts that the banks take are the ones the rule calls for. The test has a bench
+  of its own, because the failed assertion fails every test of its simulation.
 
 Missed targets and checks not run
 ---------------------------------
@@ -61,7 +64,10 @@ Open design points
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
 - A slot released during a swap pass restarts in the pass by timing. The scrubber drops the reads of the slot's
-  earlier use 4 cycles after the release, and a bank check within 8 cycles of the release drops the slot's read count.
-  This relies on a read being answered within 3 cycles of its issue and on a new use of a slot reaching a leg's
-  speculation buffer no sooner than about 9 cycles after the release, which the pipeline depths give but no assertion
-  checks. The leg pipeline model checks the rule without these timings.
+  earlier use 4 cycles after the release, and a bank drops the slot's read count from a check that it is offered, or
+  applies, within 8 cycles of the release, holding that drop however long it stalls the check. This relies on a read
+  being answered within 3 cycles of its issue and on a new use of a slot reaching a leg's speculation buffer no sooner
+  than about 9 cycles after the release, which the pipeline depths give but no assertion checks. The leg pipeline
+  model checks the rule without these timings.
+- The bank bench releases slots only while nothing is in flight, so its checks come at least 3 cycles after a release.
+  A release in the cycle a check is applied, and a release during a burst of updates, are not tested at the bank.
