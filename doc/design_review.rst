@@ -216,7 +216,7 @@ A third pass covered the scrub pass, the single-copy symbol table and the crossb
        anyway, because walks leave in list order.
      - medium
      - The per-bank cap was dropped, and the specification states that a blocked bank stalls every engine.
-     - xbar::test_saturated_uniform
+     - xbar::test_saturated_uniform, top_traffic::BlockedBankTest
    * - R16
      - A host insert in the first cycles after reset could be wiped by the init sweep. An insert at cycle 2 writes
        row 700, the sweep clears that row at cycle 700, and every record of the key then misses.

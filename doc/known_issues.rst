@@ -23,8 +23,19 @@ Missed targets and checks not run
 - The accumulator bank did not route in three layout attempts (best run: 820 router violations on M4 at the
   register-file macros' pin edges, ``make pnr-unit``).
 - The resolver, scrubber, symbol lookup, leg state, register block and NAV publisher have not been laid out.
-- The top-level hot-leg case with every basket firing is measured only in the long bench, outside CI, and only by
-  reading a basket row back (575 cycles including the read interval), because no port shows the end of a walk.
+- Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
+  from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
+  quiet points, where every enabled basket is re-armed and then fired once from its ETF.
+- The reference model lifts the trigger inhibit of a gap 45,000 cycles after the gap, but a scanner sweep begun after
+  the gap can end up to two sweeps (about 82,000 cycles) after it. A probe of ``RandomProbeTest`` (bench
+  ``top_traffic``, seed 601) fired 51,000 cycles or more after the last gap made no trigger, so the probes now wait
+  two sweeps. The rule-based random tests of ``top`` and ``top_long`` still use 45,000 cycles and would not notice a
+  longer inhibit.
+- A declared gap holds both lanes of its venue for ``GAP_HOLD`` cycles. Random traffic whose gaps follow each other
+  closely fills the lane record queue, and frames are killed for overflow, which the model does not predict (seed 603
+  with 160 events in one burst: nine gaps on venue 1 within 1,600 cycles, two frames killed on lane 2). The random
+  tests therefore keep a burst to 100 or 120 events, and each probe first checks that no frame was killed for
+  overflow.
 
 Cover points not hit
 --------------------
@@ -66,10 +77,6 @@ Open design points
   cycles, held the pass of an empty basket open for 1,288 cycles, where such a pass otherwise takes 40 to 120. In the
   R14 case (SwapSpeculativeLegTest) the rebuild's check therefore lands after the long frame's kill. Under line-rate
   traffic the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
-- The crossbar pool has no per-bank cap, so updates waiting for one blocked bank can take all shared entries (0.505 of
-  the full rate for the other inputs in the crossbar bench's half-on-one-bank pattern). The specification, section
-  Crossbar, states why this does not matter at the block level. The top-level test of a blocked bank is not written
-  yet.
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
 - Staleness is computed modulo 2^16 time-base ticks, so a staleness limit must stay one sweep below 65,536 ticks.
 - The crossbar matching is proved at 8 by 8, the wait bound at 4 by 4 and the pool at 2 by 2 inputs and banks in
