@@ -105,7 +105,7 @@ class BankModel:
         self.pass_number = 0
         self.capture = Capture()
         self.captured = 0
-        self.released = [None] * SLOTS
+        self.releases = [[] for _ in range(SLOTS)]
 
     def row_of(self, basket):
         assert basket % BANKS == self.bank, f"basket {basket} is not in bank {self.bank}"
@@ -135,16 +135,18 @@ class BankModel:
             self.captured += 1
         return row.evaluation(upd["kind"], upd["basket"], upd["order"])
 
-    def dropped(self, cycle):
-        """Slots whose read counts a check applied in this cycle ignores."""
+    def dropped(self, offered, applied):
+        """Slots whose read counts a check ignores. A slot is dropped when it was released in the RELEASE_WINDOW
+        cycles before the check was first offered, or at any time from then until the check is applied."""
         slots = 0
-        for slot, released in enumerate(self.released):
-            if released is not None and 0 <= cycle - released <= RELEASE_WINDOW:
+        for slot, releases in enumerate(self.releases):
+            if any(offered - RELEASE_WINDOW <= cycle <= applied for cycle in releases):
                 slots |= 1 << slot
         return slots
 
-    def fix(self, cmd, epoch, cycle):
-        """Apply one pass command in the given cycle and return the evaluation it makes (or None) and its answer."""
+    def fix(self, cmd, epoch, cycle, offered=None):
+        """Apply one pass command in the given cycle, offered to the bank in the cycle given, and return the
+        evaluation it makes (or None) and its answer."""
         row = self.rows[self.row_of(cmd["basket"])]
         op = cmd["op"]
         if op == FIX_OPEN:
@@ -162,7 +164,7 @@ class BankModel:
         dropped = 0
         if self.capturing and cmd["basket"] == self.pass_basket and cmd["pass"] == self.pass_number:
             held = self.capture
-            dropped = self.dropped(cycle)
+            dropped = self.dropped(cycle if offered is None else offered, cycle)
         else:
             held = Capture()
         target_bid = to_unsigned(cmd["nav_bid"] + held.nav_bid, ACC_BITS)
@@ -217,12 +219,12 @@ class BankModel:
         }
 
     def release(self, slots, cycle):
-        """Free slots in every mask and restart their count changes in the open pass. A check applied in the
-        cycle of the release or in the RELEASE_WINDOW cycles after it ignores the slots' read counts, because the
-        scrubber restarts its own read count only a few cycles after the release."""
+        """Free slots in every mask and restart their count changes in the open pass. A check that meets the
+        release (see dropped) ignores the slots' read counts, because the scrubber restarts its own read count only
+        a few cycles after the release."""
         for row in self.rows:
             row.mask &= ~slots
         for slot in range(SLOTS):
             if (slots >> slot) & 1:
                 self.capture.slot_change[slot] = 0
-                self.released[slot] = cycle
+                self.releases[slot].append(cycle)

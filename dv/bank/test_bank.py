@@ -31,14 +31,16 @@ class Channel:
         self.layout = layout
         self.queue = deque()
         self.current = None
+        self.offered = None
         self.rate = 1.0
 
     def taken(self):
         return self.current is not None and int(self.ready.value) == 1
 
-    def drive(self, rng, allowed=True):
+    def drive(self, rng, cycle, allowed=True):
         if self.current is None and self.queue and allowed and rng.random() < self.rate:
             self.current = self.queue.popleft()
+            self.offered = cycle
             # Build a command from the state at the time it is offered
             if callable(self.current):
                 self.current = self.current()
@@ -73,8 +75,11 @@ class BankBench:
         self.bg_waits = []
         self.bg_started = None
         self.release_request = 0
+        self.release_plan = {}
+        self.release_at_take = 0
         self.release_cycle = None
         self.check_taken = None
+        self.check_offered = None
         self.errors = []
         self.running = True
 
@@ -175,14 +180,24 @@ class BankBench:
             if stalled and self.check_taken is not None and self.cycle - self.check_taken <= 2 \
                     and self.release_cycle is not None and self.cycle - self.release_cycle <= RELEASE_WINDOW + 3:
                 self.check(False, "a check taken next to a slot release was held in the bank pipeline")
+            release = self.release_plan.pop(self.cycle, 0)
+            released = False
             if self.fix.taken():
                 item = self.fix.current
                 if item["op"] == FIX_OPEN:
                     self.snapshots[item["basket"]] = self.model.snapshot(item["basket"])
                 if item["op"] == FIX_CHECK:
                     self.check_taken = self.cycle
+                    self.check_offered = self.fix.offered
+                    # Release in the cycle between the take and the apply
+                    release |= self.release_at_take
+                    self.release_at_take = 0
+                if release:
+                    self.model.release(release, self.cycle)
+                    self.release_cycle = self.cycle
+                    released = True
                 # The bank applies a command in the cycle after it takes it
-                evaluation, done = self.model.fix(item, self.epoch, self.cycle + 1)
+                evaluation, done = self.model.fix(item, self.epoch, self.cycle + 1, self.fix.offered)
                 if evaluation is not None:
                     self.expected_evals.append((evaluation, self.cycle, self.epoch))
                 self.expected_dones.append(done)
@@ -213,21 +228,24 @@ class BankBench:
                 self.rsps += 1
                 self.last_progress = self.cycle
 
-            # Release slots only while nothing is in flight
-            dut.slot_release.value = 0
+            # Release requested slots only while nothing is in flight, planned ones in their cycle
             idle = not self.expected_evals and not self.expected_rsps and not self.expected_dones \
                 and self.upd.current is None \
                 and self.fix.current is None and self.bg.current is None
+            if release and not released:
+                self.model.release(release, self.cycle)
+                self.release_cycle = self.cycle
             if self.release_request and idle:
-                dut.slot_release.value = self.release_request
+                release |= self.release_request
                 self.model.release(self.release_request, self.cycle)
                 self.release_cycle = self.cycle
                 self.release_request = 0
+            dut.slot_release.value = release
 
             # Drive the next cycle
-            self.upd.drive(self.rng, allowed=not self.release_request)
-            self.fix.drive(self.rng, allowed=not self.release_request)
-            self.bg.drive(self.rng, allowed=not self.release_request)
+            self.upd.drive(self.rng, self.cycle, allowed=not self.release_request)
+            self.fix.drive(self.rng, self.cycle, allowed=not self.release_request)
+            self.bg.drive(self.rng, self.cycle, allowed=not self.release_request)
             if self.bg.current is not None and self.bg_started is None:
                 self.bg_started = self.cycle
             dut.eval_ready.value = int(self.rng.random() < self.eval_ready_rate)
@@ -240,7 +258,7 @@ class BankBench:
         start = self.cycle
         self.last_progress = self.cycle
         while self.busy_inputs() or self.expected_evals or self.expected_rsps or self.expected_dones \
-                or self.release_request:
+                or self.release_request or self.release_plan:
             await RisingEdge(self.dut.clk)
             if self.cycle - self.last_progress > WATCHDOG:
                 raise AssertionError(f"{label}: no progress for {WATCHDOG} cycles")
@@ -897,31 +915,61 @@ async def test_swap_undo_without_count(dut):
     bench.running = False
 
 
+async def swap_round_start(bench, basket, number, slots):
+    """Open a swap pass and add a marked tick of each slot."""
+    bench.fix.queue.append(open_pass(basket, number, swap=1))
+    await bench.drain(f"pass {number}: open")
+    for target in slots:
+        tick = random_update(bench.rng, basket, spec=True, slot=target, big=False, mark=marked(number))
+        tick["slot_first"] = 1
+        bench.upd.queue.append(tick)
+    await bench.drain(f"pass {number}: marked ticks")
+
+
 @cocotb.test()
 async def test_swap_release_window(dut):
-    """A swap check drops a released slot's read count within the window after the release and uses it later."""
+    """A swap check drops a released slot's read count for a release up to the window before its offer, while it is
+    held not ready, or between its take and its apply, and uses the count for an earlier release."""
     bench = await start(dut, 127)
     rng = bench.rng
-    basket = basket_of(90)
+    row_index = 90
+    basket = basket_of(row_index)
     slot = 4
     kept = 1
     given = {slot: 3, kept: 2}
+    counts = [0] * SLOTS
+    for target, count in given.items():
+        counts[target] = count
     distances = []
-    for rnd in range(20):
+    held_gaps = []
+
+    def expect(rnd, label, reused, since):
+        """Compare the slot counts with the rule for the releases of the slot since the given cycle."""
+        offered = bench.check_offered
+        applied = bench.check_taken + 1
+        releases = [cycle for cycle in bench.model.releases[slot] if cycle >= since]
+        dropped = any(offered - RELEASE_WINDOW <= cycle <= applied for cycle in releases)
+        expected = (0 if dropped else given[slot]) + int(reused)
+        row = bench.model.rows[row_index]
+        log(dut, f"round {rnd} ({label}): releases in cycles {releases}, check offered in cycle {offered}, "
+                 f"applied in cycle {applied}, read count {'dropped' if dropped else 'used'}, "
+                 f"count {row.counts[slot]}, mask {row.mask:08b}")
+        assert row.counts[slot] == expected, f"round {rnd}: count {row.counts[slot]}, expected {expected}"
+        assert row.counts[kept] == given[kept] + 1, f"round {rnd}: kept slot count {row.counts[kept]}"
+        assert ((row.mask >> slot) & 1) == int(expected != 0), f"round {rnd}: mask {row.mask:08b}"
+        return dropped
+
+    async def final_release(rnd):
+        bench.release_request = 1 << slot
+        await bench.drain(f"round {rnd}: final release")
+
+    # Release before the offer, at every distance across the window's edge
+    for rnd in range(24):
         number = rnd % 16
         reused = rnd % 2 == 1
         wait = rnd // 2
-        bench.fix.queue.append(open_pass(basket, number, swap=1))
-        await bench.drain(f"round {rnd}: open")
-
-        # Add marked changes of both slots
-        for target in (slot, kept):
-            tick = random_update(rng, basket, spec=True, slot=target, big=False, mark=marked(number))
-            tick["slot_first"] = 1
-            bench.upd.queue.append(tick)
-        await bench.drain(f"round {rnd}: marked ticks")
-
-        # Release one slot and reuse it in odd rounds
+        since = (bench.release_cycle or 0) + 1
+        await swap_round_start(bench, basket, number, (slot, kept))
         bench.release_request = 1 << slot
         await bench.drain(f"round {rnd}: release")
         if reused:
@@ -929,37 +977,65 @@ async def test_swap_release_window(dut):
             tick["slot_first"] = 1
             bench.upd.queue.append(tick)
             await bench.drain(f"round {rnd}: tick after the release")
-
-        # Check after a wait, with read counts on both slots
         for _ in range(wait):
             await RisingEdge(dut.clk)
-        counts = [0] * SLOTS
-        for target, count in given.items():
-            counts[target] = count
-        values = copy.deepcopy(bench.model.rows[90])
+        values = copy.deepcopy(bench.model.rows[row_index])
         bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
-        bench.bg.queue.append({"op": BG_READ, "row": 90})
+        bench.bg.queue.append({"op": BG_READ, "row": row_index})
         await bench.drain(f"round {rnd}: swap check")
-
-        # Expect the given count only past the window
-        distance = bench.check_taken + 1 - bench.release_cycle
+        distance = bench.check_offered - bench.release_cycle
         distances.append(distance)
-        used = distance > RELEASE_WINDOW
-        expected = (given[slot] if used else 0) + int(reused)
-        row = bench.model.rows[90]
-        log(dut, f"round {rnd}: check {distance} cycles after the release, read count "
-                 f"{'used' if used else 'dropped'}, count {row.counts[slot]}, mask {row.mask:08b}")
-        assert row.counts[slot] == expected, f"round {rnd}: count {row.counts[slot]}, expected {expected}"
-        assert row.counts[kept] == given[kept] + 1, f"round {rnd}: kept slot count {row.counts[kept]}"
-        assert ((row.mask >> slot) & 1) == int(expected != 0), f"round {rnd}: mask {row.mask:08b}"
+        dropped = expect(rnd, f"offered {distance} cycles after the release", reused, since)
+        assert dropped == (distance <= RELEASE_WINDOW), f"round {rnd}: drop rule applied at distance {distance}"
+        await final_release(rnd)
 
-        # Free the slot again before the next round
-        bench.release_request = 1 << slot
-        await bench.drain(f"round {rnd}: final release")
+    # Release while the check is offered and the bank is stalled, long before the apply
+    for rnd in range(24, 28):
+        number = rnd % 16
+        since = (bench.release_cycle or 0) + 1
+        await swap_round_start(bench, basket, number, (slot, kept))
+        bench.eval_ready_rate = 0.0
+        bench.upd.queue.append(random_update(rng, basket_of(row_index + 1), big=False))
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        values = copy.deepcopy(bench.model.rows[row_index])
+        bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
+        for _ in range(8):
+            await RisingEdge(dut.clk)
+        assert bench.fix.current is not None and bench.fix.current["op"] == FIX_CHECK, \
+            f"round {rnd}: the check is not waiting"
+        taken_before = bench.check_taken
+        bench.release_plan[bench.cycle + 2 + rnd % 4] = 1 << slot
+        for _ in range(20 + 4 * (rnd % 4)):
+            await RisingEdge(dut.clk)
+        assert bench.check_taken == taken_before, f"round {rnd}: the check was taken while the bank was stalled"
+        bench.eval_ready_rate = 1.0
+        bench.bg.queue.append({"op": BG_READ, "row": row_index})
+        await bench.drain(f"round {rnd}: held swap check")
+        gap = bench.check_taken + 1 - bench.release_cycle
+        held_gaps.append(gap)
+        assert gap > RELEASE_WINDOW, f"round {rnd}: the check was applied {gap} cycles after the release"
+        assert expect(rnd, "released while held", False, since), f"round {rnd}: held check used the count"
+        await final_release(rnd)
 
-    # Cover both edges of the window
+    # Release between the take and the apply
+    for rnd in range(28, 32):
+        number = rnd % 16
+        since = (bench.release_cycle or 0) + 1
+        await swap_round_start(bench, basket, number, (slot, kept))
+        bench.release_at_take = 1 << slot
+        values = copy.deepcopy(bench.model.rows[row_index])
+        bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
+        bench.bg.queue.append({"op": BG_READ, "row": row_index})
+        await bench.drain(f"round {rnd}: swap check")
+        assert bench.release_cycle == bench.check_taken, f"round {rnd}: the release missed the take"
+        assert expect(rnd, "released between take and apply", False, since), f"round {rnd}: the count was used"
+        await final_release(rnd)
+
+    # Cover both edges of the window before the offer
     for distance in (RELEASE_WINDOW, RELEASE_WINDOW + 1):
         assert distance in distances, f"no check {distance} cycles after a release, saw {sorted(set(distances))}"
     assert min(distances) < RELEASE_WINDOW and max(distances) > RELEASE_WINDOW + 1, f"distances {distances}"
+    log(dut, f"offer distances {sorted(set(distances))}, held checks applied {held_gaps} cycles after the release")
     await bench.read_all("final read")
     bench.running = False
