@@ -215,6 +215,8 @@ class Environment:
         self.held = None
         self.offered = 0
         self.offered_leg = 0
+        self.fix_offered = None
+        self.fix_word = None
         self.fix_queue = collections.deque()
         self.fix_waiting = False
         self.fix_log = []
@@ -305,11 +307,11 @@ class Environment:
                 row.fields = target
             if fix["swap"]:
                 counts = unpack_counts(fix["slot_count"])
-                # The bank applies the check the cycle after taking it
-                applied = fix["cycle"] + 1
+                # Drop the read count of a slot released from RELEASE_WINDOW cycles before the offer to the apply,
+                # which comes two cycles after the take
+                applied = fix["cycle"] + 2
                 for slot in range(SLOTS):
-                    released = [cycle for cycle in self.releases[slot] if cycle <= applied]
-                    if released and applied - released[-1] <= RELEASE_WINDOW:
+                    if any(fix["offered"] - RELEASE_WINDOW <= cycle <= applied for cycle in self.releases[slot]):
                         counts[slot] = 0
                     total = to_unsigned(counts[slot] + capture.count_changes[slot], SLOT_COUNT_BITS)
                     row.slot_counts[slot] = total
@@ -341,13 +343,13 @@ class Environment:
                 capture.count_changes = [0 if slots >> slot & 1 else change
                                          for slot, change in enumerate(capture.count_changes)]
 
-    def sent_counts(self, taken):
-        """Speculative answers per slot that a check taken in the given cycle carries. A release restarts its
-        slot's count RELEASE_DELAY cycles later, dropping every answer up to that cycle, and reaches a check that
-        the bank has not taken by then."""
+    def sent_counts(self, offered):
+        """Speculative answers per slot that a check first offered in the given cycle carries. A release restarts
+        its slot's count RELEASE_DELAY cycles later, dropping every answer up to that cycle. The counts are latched
+        in the cycle before the offer, a restart in that cycle included, and stay as they are while offered."""
         counts = [0] * SLOTS
         for slot in range(SLOTS):
-            restarts = [cycle + RELEASE_DELAY for cycle in self.releases[slot] if cycle + RELEASE_DELAY < taken]
+            restarts = [cycle + RELEASE_DELAY for cycle in self.releases[slot] if cycle + RELEASE_DELAY < offered]
             restart = max(restarts, default=-1)
             counts[slot] = sum(1 for cycle, view in self.answers
                                if view.speculative and view.slot == slot and cycle > restart)
@@ -439,10 +441,20 @@ class Environment:
     def serve_fixes(self):
         dut = self.dut
         valid = int(dut.fix_req_valid.value)
+        word = int(dut.fix_req_data.value) if valid else None
+
+        # Check that a command not taken stays offered, unchanged
+        if self.fix_word is not None and (valid != self.fix_word[0] or word != self.fix_word[1]):
+            self.fail(f"pass command offered to banks {self.fix_word[0]:#x} was withdrawn or changed before it "
+                      f"was taken")
+        if valid and self.fix_word is None:
+            self.fix_offered = self.cycle
+
         ready = 0xFF if self.rng.random() < self.fix_ready_chance else 0
         if self.hold_check(valid):
             ready = 0
         dut.fix_req_ready.value = ready
+        self.fix_word = (valid, word) if valid and not valid & ready else None
         if valid & ready:
             bank = (valid & ready).bit_length() - 1
             if valid & (valid - 1):
@@ -454,6 +466,7 @@ class Environment:
                 self.fail("pass command sent before the previous one was answered")
             self.fix_waiting = True
             fix["cycle"] = self.cycle
+            fix["offered"] = self.fix_offered
             self.fix_log.append(fix)
             self.fix_queue.append((self.cycle + self.rng.randint(*self.fix_latency), bank, fix))
 
@@ -524,6 +537,7 @@ class Environment:
         self.last_pass = None
         self.capture = [None] * BANKS
         self.offered = 0
+        self.fix_word = None
         self.release_request = 0
         self.release_plan.clear()
         self.held = None
@@ -548,7 +562,7 @@ class Environment:
         for name in ROW_FIELDS:
             if fix[name] != row[name]:
                 self.fail(f"basket {fix['basket']} set {weight_set} {name} sent {fix[name]:#x}, model {row[name]:#x}")
-        want = pack_counts(self.sent_counts(fix["cycle"])) if fix["swap"] else 0
+        want = pack_counts(self.sent_counts(fix["offered"])) if fix["swap"] else 0
         if fix["slot_count"] != want:
             self.fail(f"basket {fix['basket']} slot counts {unpack_counts(fix['slot_count'])}, model "
                       f"{unpack_counts(want)}")
