@@ -8,10 +8,7 @@ instead of failing the run.
 Failing tests
 -------------
 
-- ``scrub_release::test_swap_release_check_waiting``: the scrubber clears a released slot's read count in a swap
-  check that a bank has not taken yet, so the request word changes while it is offered, and the scrubber checker's
-  ``a_fix_hold`` assertion fails. The counts that the banks take are the ones the rule calls for. The test has a bench
-  of its own, because the failed assertion fails every test of its simulation.
+None listed.
 
 Missed targets and checks not run
 ---------------------------------
