@@ -203,6 +203,7 @@ class Environment:
         self.epoch_timer = 0
         self.epoch_busy = [0] * EPOCHS
         self.epoch_hold = [0] * EPOCHS
+        self.barrier_plan = {}
         self.slice_queue = [collections.deque() for _ in range(SLICES)]
         self.cursor = [-1] * SLICES
         self.reads = []
@@ -357,6 +358,8 @@ class Environment:
 
     # Drain epochs
     def step_epochs(self):
+        if self.cycle in self.barrier_plan:
+            self.epoch_hold = [int(self.barrier_plan.pop(self.cycle))] * EPOCHS
         busy = [self.epoch_busy[index] + self.epoch_hold[index] for index in range(EPOCHS)]
         following = (self.epoch + 1) % EPOCHS
         if self.epoch_timer >= self.epoch_period - 1 and not busy[following]:
