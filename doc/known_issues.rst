@@ -66,5 +66,6 @@ Open design points
   being answered within 3 cycles of its issue and on a new use of a slot reaching a leg's speculation buffer no sooner
   than about 9 cycles after the release, which the pipeline depths give but no assertion checks. The leg pipeline
   model checks the rule without these timings.
-- The bank bench releases slots only while nothing is in flight, so its checks come at least 3 cycles after a release.
-  A release in the cycle a check is applied, and a release during a burst of updates, are not tested at the bank.
+- The bank bench releases slots while nothing is in flight, while a check waits for a stalled bank, and between a
+  check's take and its apply. A release in the cycle a check is applied, and a release during a burst of updates, are
+  not tested at the bank.
