@@ -8,10 +8,7 @@ instead of failing the run.
 Failing tests
 -------------
 
-- ``scrub_release::test_swap_release_check_waiting``: the scrubber clears a released slot's read count in a swap
-  check that a bank has not taken yet, so the request word changes while it is offered, and the scrubber checker's
-  ``a_fix_hold`` assertion fails. The counts that the banks take are the ones the rule calls for. The test has a bench
-  of its own, because the failed assertion fails every test of its simulation.
+None listed.
 
 Missed targets and checks not run
 ---------------------------------
@@ -102,5 +99,6 @@ Open design points
   being answered within 3 cycles of its issue and on a new use of a slot reaching a leg's speculation buffer no sooner
   than about 9 cycles after the release, which the pipeline depths give but no assertion checks. The leg pipeline
   model checks the rule without these timings.
-- The bank bench releases slots only while nothing is in flight, so its checks come at least 3 cycles after a release.
-  A release in the cycle a check is applied, and a release during a burst of updates, are not tested at the bank.
+- The bank bench releases slots while nothing is in flight, while a check waits for a stalled bank, and between a
+  check's take and its apply. A release in the cycle a check is applied, and a release during a burst of updates, are
+  not tested at the bank.
