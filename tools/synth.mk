@@ -2,6 +2,8 @@
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS ?= 4
+# The layout shares the machine, so it takes fewer cores than synthesis
+PNR_CORES ?= 3
 SYNTH_EFFORT ?= high
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR := $(BUILD)/pnr
@@ -45,7 +47,7 @@ unit_layout_list = $(or $(wildcard syn/units/$(1).f),$(SYNTH_UNIT_LIST))
 PNR_HOOKS = $(foreach step,CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT,PRE_$(step)_TCL=$(ROOT)/tools/align_ports.tcl)
 pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
-  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(SYNTH_THREADS) $(PNR_HOOKS) finish > $(PNR_DIR)/$(1).log 2>&1 || \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) $(PNR_HOOKS) finish > $(PNR_DIR)/$(1).log 2>&1 || \
   { tail -n 30 $(PNR_DIR)/$(1).log; exit 1; }; \
   python3 syn/pnr_summary.py $(PNR_DIR)/$(1)
 pnr_unit = { $(call synth_unit,$(1),$(call unit_layout_list,$(1))) || echo "pnr: $(1) misses in synthesis"; } && ( $(call pnr_flow,$(1)) )
