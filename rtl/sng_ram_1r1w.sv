@@ -16,7 +16,10 @@ module sng_ram_1r1w #(
 
 `ifdef SYNTHESIS
   localparam int unsigned MACRO_THRESHOLD_BITS = 4096;
-  localparam bit SHALLOW_TILE = DEPTH <= 64;
+
+  // Build arrays of up to 128 words from 64-deep tiles. The pins of the 128-deep tile sit too close to its
+  // power straps for the router, and deeper arrays keep it only to hold down their macro count and read mux.
+  localparam bit SHALLOW_TILE = DEPTH <= 128;
   localparam int unsigned TILE_DEPTH = SHALLOW_TILE ? 64 : 128;
   localparam int unsigned TILE_WIDTH = 64;
   localparam int unsigned TILE_ADDR_W = SHALLOW_TILE ? 6 : 7;
@@ -40,10 +43,23 @@ module sng_ram_1r1w #(
 
     assign wr_data_wide = {{(TILE_COLS * TILE_WIDTH - WIDTH) {1'b0}}, wr_data};
 
+    // Widen the addresses to a row and a tile address, so a shallow array drives no tile address pin from x
+    localparam int unsigned WIDE_ADDR_W = ROW_SEL_W + TILE_ADDR_W;
+
+    logic [WIDE_ADDR_W-1:0] rd_addr_wide;
+    logic [WIDE_ADDR_W-1:0] wr_addr_wide;
+    logic [  ROW_SEL_W-1:0] rd_row;
+    logic [  ROW_SEL_W-1:0] wr_row;
+
+    assign rd_addr_wide = WIDE_ADDR_W'(rd_addr);
+    assign wr_addr_wide = WIDE_ADDR_W'(wr_addr);
+    assign rd_row = rd_addr_wide[WIDE_ADDR_W-1:TILE_ADDR_W];
+    assign wr_row = wr_addr_wide[WIDE_ADDR_W-1:TILE_ADDR_W];
+
     // Track the row that the last read addressed
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_row_q <= ROW_SEL_W'(rd_addr >> TILE_ADDR_W);
+        rd_row_q <= rd_row;
       end
     end
 
@@ -53,11 +69,11 @@ module sng_ram_1r1w #(
           fakeregfile_64x64 u_tile (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (rd_en),
-              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .ren_in   (rd_en && (rd_row == ROW_SEL_W'(row))),
+              .raddr_in (rd_addr_wide[TILE_ADDR_W-1:0]),
               .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (wr_en),
-              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .wen_in   (wr_en && (wr_row == ROW_SEL_W'(row))),
+              .waddr_in (wr_addr_wide[TILE_ADDR_W-1:0]),
               .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
@@ -65,11 +81,11 @@ module sng_ram_1r1w #(
           fakeregfile_128x64 u_tile (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (rd_en && ((rd_addr >> TILE_ADDR_W) == row)),
-              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .ren_in   (rd_en && (rd_row == ROW_SEL_W'(row))),
+              .raddr_in (rd_addr_wide[TILE_ADDR_W-1:0]),
               .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (wr_en && ((wr_addr >> TILE_ADDR_W) == row)),
-              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .wen_in   (wr_en && (wr_row == ROW_SEL_W'(row))),
+              .waddr_in (wr_addr_wide[TILE_ADDR_W-1:0]),
               .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
