@@ -39,10 +39,19 @@ module sng_ram_1rw #(
 
     assign wr_data_wide = {{(TILE_COLS * TILE_WIDTH - WIDTH) {1'b0}}, wr_data};
 
+    // Widen the address to a row and a tile address, so a shallow array drives no tile address pin from x
+    localparam int unsigned WIDE_ADDR_W = ROW_SEL_W + TILE_ADDR_W;
+
+    logic [WIDE_ADDR_W-1:0] addr_wide;
+    logic [  ROW_SEL_W-1:0] addr_row;
+
+    assign addr_wide = WIDE_ADDR_W'(addr);
+    assign addr_row  = addr_wide[WIDE_ADDR_W-1:TILE_ADDR_W];
+
     // Track the row of the last access
     always_ff @(posedge clk) begin
       if (en) begin
-        row_q <= ROW_SEL_W'(addr >> TILE_ADDR_W);
+        row_q <= addr_row;
       end
     end
 
@@ -51,18 +60,18 @@ module sng_ram_1rw #(
         if (WIDE_TILE) begin : g_wide
           fakeram7_256x256 u_tile (
               .clk    (clk),
-              .ce_in  (en && ((addr >> TILE_ADDR_W) == row)),
+              .ce_in  (en && (addr_row == ROW_SEL_W'(row))),
               .we_in  (we),
-              .addr_in(addr[TILE_ADDR_W-1:0]),
+              .addr_in(addr_wide[TILE_ADDR_W-1:0]),
               .wd_in  (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_narrow
           fakeram_256x64 u_tile (
               .clk    (clk),
-              .ce_in  (en && ((addr >> TILE_ADDR_W) == row)),
+              .ce_in  (en && (addr_row == ROW_SEL_W'(row))),
               .we_in  (we),
-              .addr_in(addr[TILE_ADDR_W-1:0]),
+              .addr_in(addr_wide[TILE_ADDR_W-1:0]),
               .wd_in  (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
