@@ -24,6 +24,7 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # A unit with stream ports is built through its flat shell in syn/units
 UNIT ?= sng_ingress_parser
 SYNTH_UNIT_LIST ?= rtl/sng_rtl.f
+SYNTH_TOP_LIST ?= rtl/sng_default.f
 unit_shell = $(wildcard syn/units/$(1)_flat.sv)
 unit_top = $(if $(call unit_shell,$(1)),$(1)_flat,$(1))
 
@@ -77,7 +78,7 @@ PNR_UNITS ?= sng_ingress_parser sng_accum_bank sng_fanout sng_xbar
 .PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset
 
 synth:
-	@$(call synth_run,sng_top,rtl/sng_default.f,$(SYNTH_DIR)/sng_top)
+	@$(call synth_run,sng_top,$(SYNTH_TOP_LIST),$(SYNTH_DIR)/sng_top)
 
 synth-unit:
 	@$(call synth_unit,$(UNIT),$(SYNTH_UNIT_LIST))
@@ -93,16 +94,35 @@ pnr:
 	@failed=""; $(foreach unit,$(PNR_UNITS),( $(call pnr_unit,$(unit)) && $(call eq_unit,$(unit)) ) || failed="$$failed $(unit)";) \
 	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; echo "pnr: PASS"
 
-# Reset of the fan-out netlist from an unknown state, with the kit's cell models and the macro models of dv/models
-GATE_UNIT = sng_fanout
+# Gate-level runs on a synthesized netlist, with the kit's cell models and the macro models of dv/models. The
+# full design is the default; GATE_UNIT=sng_fanout runs the reset check on the fan-out engine's netlist instead.
+GATE_UNIT ?= sng_top
+GATE_NETLIST = $(SYNTH_DIR)/$(GATE_UNIT)/$(call unit_top,$(GATE_UNIT)).v
+GATE_TB = $(if $(filter sng_top,$(GATE_UNIT)),sng_gate_top_tb,sng_gate_reset_tb)
+GATE_TB_SOURCES = $(if $(filter sng_top,$(GATE_UNIT)),rtl/sng_pkg.sv dv/gate/sng_gate_top_tb.sv,dv/gate/sng_gate_reset_tb.sv)
+GATE_TEST ?= LatencyTest
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_MODELS = $(ASAP7_CELL_MODELS) $(addprefix $(ROOT)/,$(wildcard dv/models/*.sv))
 
-gate-reset:
-	@echo "gate-reset: $(GATE_UNIT) netlist, log in $(BUILD)/gate/sim.log"
-	@mkdir -p $(BUILD)/gate
-	@cd $(BUILD)/gate && poppy sim -nospecify --timescale 1ns/1ps --top sng_gate_reset_tb \
-	  $(ASAP7_CELL_MODELS) $(addprefix $(ROOT)/,$(wildcard dv/models/*.sv)) \
-	  $(SYNTH_DIR)/$(GATE_UNIT)/$(GATE_UNIT)_flat.v $(ROOT)/dv/gate/sng_gate_reset_tb.sv > sim.log 2>&1 || \
+.PHONY: gate-netlist gate-top
+
+gate-netlist:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+
+# Reset from an unknown state: every control output must be known at the end of reset and after it
+gate-reset: gate-netlist
+	@echo "gate-reset: $(GATE_UNIT) netlist, log in $(BUILD)/gate/$(GATE_UNIT)/sim.log"
+	@mkdir -p $(BUILD)/gate/$(GATE_UNIT)
+	@cd $(BUILD)/gate/$(GATE_UNIT) && poppy sim -nospecify --timescale 1ns/1ps --top $(GATE_TB) \
+	  $(GATE_MODELS) $(GATE_NETLIST) $(addprefix $(ROOT)/,$(GATE_TB_SOURCES)) > sim.log 2>&1 || \
 	  { tail -n 20 sim.log; echo "gate-reset: FAIL"; exit 1; }
-	@grep "gate reset" $(BUILD)/gate/sim.log
-	@grep -q "gate reset: PASS" $(BUILD)/gate/sim.log || { echo "gate-reset: FAIL"; exit 1; }
+	@grep "gate reset" $(BUILD)/gate/$(GATE_UNIT)/sim.log
+	@grep -q "gate reset: PASS" $(BUILD)/gate/$(GATE_UNIT)/sim.log || { echo "gate-reset: FAIL"; exit 1; }
+
+# One top-level test on the synthesized full design, through the bench runner
+gate-top: GATE_UNIT = sng_top
+gate-top: gate-netlist
+	@mkdir -p $(BUILD)/gate
+	@printf '%s\n' $(GATE_MODELS) $(GATE_NETLIST) > $(BUILD)/gate/top_gate.f
+	@echo "gate-top: $(GATE_TEST) on the $(GATE_NETLIST) netlist"
+	PYTHONPATH=$(ROOT)/dv/top SNG_SIM_RUN="$(SNG_SIM_RUN) -nospecify" SNG_TEST_FILTER=$(GATE_TEST) python3 dv/run.py --seed $(SEED) top_gate
