@@ -24,11 +24,11 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $input_delay_max -clock clk_neighbour $data_inputs
 set_output_delay -max $output_delay_max -clock clk_neighbour [all_outputs]
 
-# Time the early edge of every input from a register of this block's own tree, because the sending register is a
-# leaf of the same tree. The tree's arrival at that pin follows each corner, where the single latency of the
-# virtual clock held the slow corner's inputs back by the tree's growth over the fast corner.
+# Time the hold checks of every port from a register of this block's own tree, because the neighbour's register is
+# a leaf of the same tree. The tree's arrival at that pin follows each corner, where the one latency of the virtual
+# clock came from the other corner and made inputs early at the slow corner and outputs late at the fast one.
 set neighbour_clock_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 
 # Assume a register straight behind every input and a 20 ps hold need at every receiver
 set_input_delay -min $input_delay_min -clock clk -reference_pin $neighbour_clock_pin -add_delay $data_inputs
-set_output_delay -min $output_delay_min -clock clk_neighbour [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $neighbour_clock_pin -add_delay [all_outputs]
