@@ -73,7 +73,8 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
   if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
   else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
 
-PNR_UNITS ?= sng_ingress_parser sng_accum_bank sng_fanout sng_xbar
+PNR_UNITS ?= sng_ingress_parser sng_ab_tracker sng_frame_ctl sng_symbol_lookup sng_leg_state sng_fanout sng_xbar \
+  sng_accum_bank sng_resolver sng_scrubber sng_nav_pub sng_regs
 
 .PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset
 
