@@ -126,4 +126,4 @@ gate-top: gate-netlist
 	@mkdir -p $(BUILD)/gate
 	@printf '%s\n' $(GATE_MODELS) $(GATE_NETLIST) > $(BUILD)/gate/top_gate.f
 	@echo "gate-top: $(GATE_TEST) on the $(GATE_NETLIST) netlist"
-	PYTHONPATH=$(ROOT)/dv/top SNG_SIM_RUN="$(SNG_SIM_RUN) -nospecify" SNG_TEST_FILTER=$(GATE_TEST) python3 dv/run.py --seed $(SEED) top_gate
+	SNG_SIM_RUN="$(SNG_SIM_RUN) -nospecify" SNG_TEST_FILTER=$(GATE_TEST) python3 dv/run.py --seed $(SEED) top_gate
