@@ -27,3 +27,7 @@ export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Let pins take every track, because the NAV publisher's 6,344 ports need more places than every second track
+# gives on the edge of its small core
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
