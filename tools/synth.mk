@@ -42,13 +42,11 @@ synth_unit = $(call synth_run,$(call unit_top,$(1)),$(2) $(call unit_shell,$(1))
 # A unit laid out at a reduced size takes its parameters from its own file list in syn/units
 unit_layout_list = $(or $(wildcard syn/units/$(1).f),$(SYNTH_UNIT_LIST))
 
-# Layout of one unit in the stock flow, with the router in place of openroad. The flow clears variables it does
-# not know before each step, so the virtual clock of the port delays is aligned with the tree by a hook of every
-# timed step instead of PNR_ALIGN_VIRTUAL_CLOCKS. A unit that misses in synthesis is still laid out, to measure it.
-PNR_HOOKS = $(foreach step,CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT,PRE_$(step)_TCL=$(ROOT)/tools/align_ports.tcl)
+# Layout of one unit in the stock flow, with the router in place of openroad. A unit that misses in synthesis is
+# still laid out, to measure it.
 pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; mkdir -p $(PNR_DIR); \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
-  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) $(PNR_HOOKS) finish > $(PNR_DIR)/$(1).log 2>&1 || \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$(1).log 2>&1 || \
   { tail -n 30 $(PNR_DIR)/$(1).log; exit 1; }; \
   python3 syn/pnr_summary.py $(PNR_DIR)/$(1)
 pnr_unit = { $(call synth_unit,$(1),$(call unit_layout_list,$(1))) || echo "pnr: $(1) misses in synthesis"; } && ( $(call pnr_flow,$(1)) )
