@@ -118,10 +118,11 @@ gate-reset: gate-netlist
 	@grep "gate reset" $(BUILD)/gate/$(GATE_UNIT)/sim.log
 	@grep -q "gate reset: PASS" $(BUILD)/gate/$(GATE_UNIT)/sim.log || { echo "gate-reset: FAIL"; exit 1; }
 
-# One top-level test on the synthesized full design, through the bench runner
+# One top-level test on the synthesized full design, through the bench runner. The cell models set a 10 ps
+# precision, which cannot hold the bench's clock, so every file takes 1 ps.
 gate-top: GATE_UNIT = sng_top
 gate-top: gate-netlist
 	@mkdir -p $(BUILD)/gate
 	@printf '%s\n' $(GATE_MODELS) $(GATE_NETLIST) > $(BUILD)/gate/top_gate.f
 	@echo "gate-top: $(GATE_TEST) on the $(GATE_NETLIST) netlist"
-	SNG_SIM_RUN="$(SNG_SIM_RUN) -nospecify" SNG_TEST_FILTER=$(GATE_TEST) python3 dv/run.py --seed $(SEED) top_gate
+	SNG_SIM_RUN="$(SNG_SIM_RUN) -nospecify --timescale-override 1ns/1ps" SNG_TEST_FILTER=$(GATE_TEST) python3 dv/run.py --seed $(SEED) top_gate
