@@ -36,17 +36,20 @@ data like any other input.
    * - Minimum input delay
      - 40
      - A register straight behind the port, with no logic in front of it
-   * - Maximum output delay
-     - 1,000
-     - A third of the period is left to the receiving unit for its input logic and setup
    * - Minimum output delay
      - -20
      - The receiving register needs 20 ps of hold after the edge
 
-Port delays refer to the virtual clock ``clk_neighbour`` of the same period. The neighbouring units sit on the
-same clock tree as the unit under layout, so the flow gives the virtual clock the latency of the built tree at
-every step after clock tree synthesis. Without that, every input would seem to arrive a full tree latency early,
-and hold repair would fill a large unit with buffers.
+Every port delay refers to ``clk`` at the clock pin of one register of the unit (the first that the timer lists).
+The neighbouring units sit on the same clock tree as the unit under layout, so their registers see the tree's
+arrival at that pin, at each corner. Before clock tree synthesis the clock is ideal and the pin's arrival is zero.
+
+A virtual clock that takes the latency of the built tree cannot do this, because its latency is one value for both
+corners. Its early value came from the fast corner and its late value from the slow corner (55 ps and 181 ps in
+the crossbar). Every input therefore arrived too early at the slow corner, every output was captured too late at
+the fast corner, and a path from an input to an output lost the spread between the two values (112 ps in the A/B
+tracker). Hold repair filled the crossbar and the fan-out engine with buffers until it stopped at its limit.
+Synthesis reads the reference pin as the clock itself, so its estimate times the ports as before.
 
 Synthesis
 ---------
@@ -65,6 +68,9 @@ miss where every module meets on its own. The slack of the netlist as written is
 guide, because it times every high-fanout net unbuffered (a reset or an address net of 60 loads alone shows
 several nanoseconds).
 
+You can synthesize the full design from another file list with ``SYNTH_TOP_LIST`` (``rtl/sng_default.f`` by
+default).
+
 ``make synth-unit UNIT=sng_ingress_parser`` synthesizes one unit as the top, so that you can time it on its own.
 Its file list is ``rtl/sng_rtl.f`` unless you name another with ``SYNTH_UNIT_LIST``. A unit with stream or pulse
 interface ports is built through its shell in ``syn/units/`` (for example ``sng_ingress_parser_flat``). The shell
@@ -79,21 +85,37 @@ Layout
 (``build/pnr/UNIT/``), the summary script ``syn/pnr_summary.py`` and the equivalence check, and fails at the end
 if one unit failed. ``make pnr-unit UNIT=...`` lays out one unit and ``make eq-unit UNIT=...`` proves its routed
 netlist. The summary script reads the flow's final metrics and the router's DRC count, and counts the nets of the
-final DEF that have two or more connections and no routed wire.
+final DEF that have two or more connections and no routed wire. The layout takes three cores (``PNR_CORES``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Why it is laid out
+   * - Unit (``UNIT``)
+     - Contents
    * - ``sng_ingress_parser``
-     - The first unit of every lane, with its lane FIFO in a register-file macro
+     - The parser of one lane, with its lane FIFO in a register-file macro
+   * - ``sng_ab_tracker``
+     - The A/B tracker with both venue pipes and the slice switch
+   * - ``sng_frame_ctl``
+     - The frame controller
+   * - ``sng_symbol_lookup``
+     - The symbol lookup of one slice, with its cuckoo ways in register-file macros
+   * - ``sng_leg_state``
+     - The leg state of one slice
    * - ``sng_fanout``
-     - The pricing slice unit with the 32x33 multipliers and the membership lists, the largest that fits
+     - The fan-out engine of one slice, with the 32x33 multipliers and the membership lists
    * - ``sng_xbar``
      - The crossbar and iSLIP scheduler, at a quarter of its side-buffer pool
    * - ``sng_accum_bank``
      - One accumulator bank, with its rows in register-file macros
+   * - ``sng_resolver``
+     - The resolver with its eight lanes and the trigger merge
+   * - ``sng_scrubber``
+     - The scrubber and weight swap
+   * - ``sng_nav_pub``
+     - The NAV publisher
+   * - ``sng_regs``
+     - The register block with the table window and the counters
 
 A unit that is laid out at a reduced size has a file list of its own in ``syn/units/`` (``UNIT.f``) that sets the
 parameters of its shell. ``make pnr-unit`` and ``make pnr`` synthesize the unit from that list, and
@@ -104,13 +126,33 @@ layout holds the same 40 ``fakeregfile_64x64`` macros as the full crossbar.
 
 The settings are the same for every unit: both corners (``CORNERS = WC BC``, setup and hold timed at each), the
 four macros as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a core utilization of 25% and a placement density of
-0.60, a macro halo of 2 um, and macros allowed without GDS cells (``GDS_ALLOW_EMPTY = fake.*``).
+0.60, a macro halo of 2 um, port pins on every track, and macros allowed without GDS cells
+(``GDS_ALLOW_EMPTY = fake.*``). Pins on every second track, the flow's default, left no room for the 6,344 ports
+of the NAV publisher on the edge of its core.
 
-``make gate-reset`` runs the synthesized netlist of ``sng_fanout``, the largest unit laid out, in the simulator
-from unknown values, with the cell models of the kit and the macro models in ``dv/models/``. It holds the reset
-for 16 cycles with every input idle and every data input unknown, and fails if any control output (ready, valid,
-``init_done``, drain and host handshakes) is unknown at the end of the reset, during the init sweep or in the 64
-cycles after ``init_done``.
+The one-read one-write RAM wrapper builds every array of up to 128 words from ``fakeregfile_64x64`` tiles and
+only deeper arrays from ``fakeregfile_128x64``. The router left violations at the pin edge of every
+``fakeregfile_128x64`` in three layouts of the accumulator bank, whatever the placement. Its M4 pins sit at a
+0.144 um pitch and its M4 power straps begin 0.048 um from the pin edge, where those of ``fakeregfile_64x64``
+begin 0.096 um from it. A bank row of 128 words now takes two tiles in depth, 20 macros in all, and routes clean.
+Note that the leg state (2,560 words) and the symbol lookup (1,024 words) still use the 128-word tile. Both
+wrappers also widen a short address to the tile's own, so a memory shallower than its tile drives no address pin
+from an unknown value.
+
+Gate level
+----------
+
+``make gate-reset`` runs the synthesized netlist of the full design (``make synth``) in the simulator from unknown
+values, with the cell models of the kit and the macro models in ``dv/models/``. It holds the reset for 16 cycles
+with every input idle and every data input unknown, and fails if any control output is unknown at the end of the
+reset, during the init sweep or in the 64 cycles after it. The control outputs are the four lane ready signals, the
+AXI4-Lite ready and valid signals, the valid signals of the trigger and NAV streams, and ``irq``. The init sweep
+ends when all four lanes are ready. ``make gate-reset GATE_UNIT=sng_fanout`` runs the same check on the
+fan-out engine's netlist, with ``init_done``, drain and host handshakes among its control outputs.
+
+``make gate-top`` runs one test of the quick top-level set on the same netlist, ``LatencyTest`` unless you name
+another with ``GATE_TEST``. It is the shortest test that measures tick to trigger. The bench (``top_gate`` in
+``dv/gate/bench.toml``) is not part of ``make test``, because it needs the netlist.
 
 Results
 -------
