@@ -13,13 +13,19 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The full design meets 3,125 ps in synthesis with 1.0 ps to spare by the layout estimate (``make synth``). The
-  margin of the whole design in layout is not known, because the design is laid out unit by unit.
-- In layout the crossbar (at reduced pool size) and the fan-out engine fail hold on paths from their input ports
-  (-150.8 ps and -108.2 ps, ``make pnr-unit``), where hold repair stopped at its buffer limit.
-- The accumulator bank did not route in three layout attempts (best run: 820 router violations on M4 at the
-  register-file macros' pin edges, ``make pnr-unit``).
-- The resolver, scrubber, symbol lookup, leg state, register block and NAV publisher have not been laid out.
+- The full design meets 3,125 ps in synthesis with 1.3 ps to spare by the layout estimate (``make synth``), on
+  the RTL before the scrub pass formats, whose current version does not build. The margin of the whole design in
+  layout is not known, because the design is laid out unit by unit.
+- The accumulator bank, the scrubber and the register block were laid out on the RTL before the scrub pass
+  formats, and the leg state and the symbol lookup on RTL that is still being changed (``make pnr-unit``). Their
+  figures in ``doc/physical.rst`` must be measured again on the final RTL.
+- ``make gate-top`` did not finish. On the full netlist the bench had not seen the end of the init sweep after
+  40 minutes of simulation, so the top-level test on the netlist has no result.
+- Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
+  the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
+  uncertainty (100 ps for setup, 20 ps for hold).
+- The leg state (2,560 words) and the symbol lookup (1,024 words) keep the ``fakeregfile_128x64`` tile, whose pin
+  edge never routed clean in the accumulator bank.
 - The cover points of the test plan are not written yet, so ``make coverage`` checks lines and branches only.
 - The top-level hot-leg case with every basket firing is measured only in the long bench, outside CI, and only by
   reading a basket row back (575 cycles including the read interval), because no port shows the end of a walk.
