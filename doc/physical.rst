@@ -157,8 +157,8 @@ another with ``GATE_TEST``. It is the shortest test that measures tick to trigge
 Results
 -------
 
-Every figure below was measured on the current RTL, except where a row says otherwise. Synthesis of the full
-default build, by ``make synth`` at the slow corner (slack by the layout estimate):
+Synthesis of the full default build, by ``make synth SYNTH_TOP_LIST=...`` at the slow corner (slack by the layout
+estimate), on the RTL before the scrub pass formats:
 
 .. list-table::
    :header-rows: 1
@@ -170,18 +170,17 @@ default build, by ``make synth`` at the slow corner (slack by the layout estimat
      - Area (um2)
      - Worst path
    * - ``sng_top``
-     - 1.0
-     - 867,752
-     - not reported
-     - 1,106,348
-     - In the fan-out engine's multiplier
+     - 1.3
+     - 874,498
+     - 169,850
+     - 1,124,569
+     - The final add of a 32x33 multiplier in the fan-out engine (``lower_q`` to ``p``)
 
-The full design meets 320 MHz. A first run missed by 149 ps from the parser's frame position register into its UDP
-checksum accumulator. The checksum word enables are now computed a beat early and registered beside the beat's
-data, so the accumulator adders start from flops. Note that synthesis spends spare time on area, so a slack
-close to zero in these tables does not mean that a path has no margin.
+Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
+has no margin.
 
-Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the layout estimate):
+Synthesis of each unit as it is laid out, by the synthesis step of ``make pnr-unit`` at the slow corner (slack
+by the layout estimate):
 
 .. list-table::
    :header-rows: 1
@@ -191,56 +190,26 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - Cells
      - Area (um2)
      - Worst path
-   * - ``sng_ingress_parser``
-     - 5.8
-     - 6,250
-     - 1,842
-     - ``s1_start_q`` to the UDP word enables ``u_header.udp_words``
-   * - ``sng_symbol_lookup``
-     - 496.1
-     - 12,994
-     - 28,213
-     - ``u_update.cur_way_q`` to ``u_update.cur_bucket_q``
-   * - ``sng_leg_state``
-     - 3.5
-     - 34,097
-     - 48,979
-     - ``s1_leg_q`` to ``s2_d_ask_q``
+   * - ``sng_ab_tracker``
+     - 3.6
+     - 113,350
+     - 15,905
+     - ``lane_in_data[203]`` to ``u_tracker.g_venue[0].u_pipe.fwd[14]``
    * - ``sng_fanout``
-     - 8.5
-     - 33,943
-     - 115,526
-     - List macro row select ``u_list.g_macro.row_q`` to the partial product ``u_mul_bid.low_high_q``
-   * - ``sng_accum_bank``
-     - 18.2
-     - 15,603
-     - 4,945
-     - ``p1_op`` to ``p2``
-   * - ``sng_resolver``
-     - 2.8
-     - 133,688
-     - 44,648
-     - Input ``ctl.slot_state`` to ``held`` of a resolver lane
-   * - ``sng_regs``
-     - 20.9
-     - 28,119
-     - 3,758
-     - Input ``rst_n`` to the slice event counters
-   * - ``sng_nav_pub``
-     - 0.5
-     - 12,798
-     - 1,861
-     - ``emit_q`` to ``low_bid_q``
-   * - ``sng_xbar``
-     - 167.6
-     - 56,056
-     - 16,993
-     - Output queue read pointer ``out_rd_q`` to output ``upd_out_data``
+     - 17.1
+     - 33,976
+     - 115,532
+     - ``u_fanout.g_set[0].u_list.g_macro.row_q[4]`` to ``u_fanout.g_port[0].u_port.u_mul_ask.low_high_q[32]``
    * - ``sng_xbar`` at the layout size
-     - 493.8
-     - 39,333
-     - 14,779
-     - ``u_pool.count_q`` to the link pointers ``next_q`` of an input
+     - 627.5
+     - 39,868
+     - 14,867
+     - ``u_xbar.u_pool.count_q[2]`` to ``u_xbar.u_pool.g_input[5].next_q[39]``
+   * - ``sng_accum_bank``
+     - 5.5
+     - 16,048
+     - 6,837
+     - ``u_bank.p1_op[438]`` to ``u_bank.p2[129]``
 
 Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
 
@@ -254,71 +223,70 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - Unrouted nets
      - Router DRC violations
      - Equivalence
-   * - ``sng_ingress_parser``
-     - 328.7
-     - 8.3
-     - 11,226 and 4
-     - 0 of 10,538
+   * - ``sng_ab_tracker``
+     - 23.1
+     - 12.3
+     - 135,656 and 0
+     - 0 of 130,914
      - 0
      - proved
    * - ``sng_fanout``
-     - 55.7
-     - -108.2
-     - 124,184 and 40
-     - 0 of 88,418
+     - -535.3
+     - 7.2
+     - 97,968 and 40
+     - 0 of 78,816
      - 0
      - proved
    * - ``sng_xbar`` at the layout size
-     - 711.3
-     - -150.8
-     - 83,545 and 40
-     - 0 of 81,054
+     - 957.5
+     - 3.3
+     - 65,008 and 40
+     - 0 of 61,783
      - 0
      - proved
-   * - ``sng_accum_bank``, best of three runs
-     - 491.4 after global route
-     - -9.0 after global route
-     - 10 macros
-     - not counted
-     - 820
-     - not run
+   * - ``sng_accum_bank``
+     - 740.4
+     - 9.2
+     - 24,669 and 20
+     - 0 of 22,402
+     - 0
+     - proved
 
-The slacks are the worst over both corners. The cell counts include the tap cells and the hold buffers and leave
-out the fill cells. ``make gate-reset`` passes on the current fan-out netlist, with every control output known.
+The slacks are the worst over both corners. The cell counts include the tap cells, the port buffers and the hold
+buffers and leave out the fill cells. Every unit was laid out with the port delays on the unit's own tree.
 
-The RAM wrappers now read zero from a row index past the last tile, so every row index selects a defined word.
-The reference of the fan-out engine holds no x since then, and its check was run again with no x of the reference
-free to take any value. The parser's reference still holds an x constant, so its check lets an x of the reference
-take any value, as does the crossbar's at the layout size. There each input memory is 16 deep on a 64-deep tile,
-and the one-read one-write wrapper passes address bits beyond the 4-bit address to the tile, which read as x.
+The accumulator bank, the scrubber and the register block were built from the RTL before the scrub pass formats,
+because their current RTL is halfway through that change and does not build. The full design was synthesized
+from the same earlier RTL, with the current RAM wrappers. The leg state and the symbol lookup were laid out on
+their current RTL, which is still being changed.
 
-Hold is missed in two units, both on paths from input ports. In the crossbar the 2,056 data inputs drive the write
-data pins of the pool memories directly (``upd_in_data`` to ``u_pool.g_input[0].u_payload``). In the fan-out
-engine the worst path runs from ``host.req_valid`` to ``host_wait_q``. The port delays are timed against the
-earliest arrival of the clock at any register, and one latency serves both corners. Each such path therefore needs
-up to 200 ps of delay at the slow corner, and hold repair stopped at its limit on added buffers (11,609 in the
-crossbar, 19,772 in the fan-out engine). The fan-out engine met hold by 6.0 ps in its previous layout, on the RTL
-before the RAM wrapper change. A register between the crossbar inputs and the pool memories, or a port clock
-latency of its own for each corner, is needed before these two units can pass.
+Hold is met in the crossbar and the fan-out engine now that the ports follow the unit's own tree at each corner.
+The crossbar has 65,008 standard cells where it had 83,545 with the virtual clock, and the fan-out engine 97,968
+where it had 124,184. The A/B tracker missed setup by 80.0 ps with the virtual clock, on a path from a lane input
+through the venue pipe to the frame controller link (``lane_in_data`` to ``frames.frames``), because such a path
+lost the spread of 112 ps between the early and the late latency. It meets by 23.1 ps now.
 
-The accumulator bank did not route in three runs. In the first two (core utilization 40% and 25%, macros placed
-by the macro placer) the router left 820 and 905 violations, nearly all on M4 at the pin edges of register-file
-macros that faced a neighbour 2 to 3 um away. The third run placed the ten macros in two rows of five on a
-180 um die, every one with its pin edge toward 26 um of open rows, and left 3,270 violations (2,982 on M4 and 216
-on M5) with 539.9 ps of setup and 1.2 ps of hold slack after global route. All but seven of them lie within
-0.07 um of the pin edge of a macro, on its M4 pins or on the M5 track above them, so the channel width is not the
-cause. The pins of ``fakeregfile_128x64``
-sit at a 0.144 um pitch on M4, and its M4 power straps begin 0.048 um from the pin edge. The ``fakeregfile_64x64``
-straps begin 0.096 um from that edge, and its pins routed without a violation in the parser and the crossbar.
-The third placement was not kept in ``syn/config.mk`` because it routed worse than the macro placer. The table
-keeps the first run, which predates the alignment of the port clock with the tree, so its hold slack is not
-comparable with the others.
+The fan-out engine misses setup by 535.3 ps inside the unit, from the row select of a membership list
+(``u_list.g_macro.row_q``) to a multiplier. Its clock tree spans 483 ps to 932 ps of latency, and the launching
+register sits at the late end. In its first run of the same RTL, with only the minimum port delays on the
+register's pin and port pins on every second track, it met setup by 196.9 ps and hold by 5.5 ps with 102,754
+standard cells. Which of the two changes moved the tree was not found.
+
+The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
+tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
+
+The equivalence checks of the crossbar, the frame controller, the accumulator bank and the NAV publisher let an x
+of the reference take any value, because the reference findings name an x constant there (and in the crossbar an
+x index). The references of the other units hold no x.
+
+``make gate-reset`` passes on the full netlist: every control output is known at the end of reset, and the lanes
+open 2,560 cycles after it. ``make gate-top`` ran for 51 minutes on the same netlist and was then stopped. The
+simulator took 11 minutes to bind the bench's drivers to the ports, and in the 40 minutes after the test began
+(cycle 10) the bench printed nothing more, so it had not seen the end of the init sweep. Its result is not known.
 
 What was not run
 ----------------
 
 ``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved
-with ``make eq-unit``.
-
-The resolver (133,688 cells) is past 40,000 cells and is not laid out. The scrubber, the symbol lookup, the
-leg state, the register block and the NAV publisher are not laid out either.
+with ``make eq-unit``. The full design and the units whose RTL changes (leg state, scrubber, bank, fan-out, symbol
+lookup and register block) must be run again on their final RTL.
