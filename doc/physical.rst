@@ -190,11 +190,21 @@ by the layout estimate):
      - Cells
      - Area (um2)
      - Worst path
+   * - ``sng_ingress_parser``
+     - 1.0
+     - 6,264
+     - 1,843
+     - ``u_parser.s1_start_q`` to ``u_parser.u_header.udp_words[2]``
    * - ``sng_ab_tracker``
      - 3.6
      - 113,350
      - 15,905
      - ``lane_in_data[203]`` to ``u_tracker.g_venue[0].u_pipe.fwd[14]``
+   * - ``sng_frame_ctl``
+     - 22.4
+     - 18,140
+     - 2,224
+     - ``u_frame_ctl.tag_q[750]`` to ``u_frame_ctl.tag_q[696]``
    * - ``sng_fanout``
      - 17.1
      - 33,976
@@ -210,6 +220,11 @@ by the layout estimate):
      - 16,048
      - 6,837
      - ``u_bank.p1_op[438]`` to ``u_bank.p2[129]``
+   * - ``sng_nav_pub``
+     - 18.1
+     - 12,783
+     - 1,861
+     - ``u_nav_pub.emit_q[0]`` to ``u_nav_pub.low_bid_q[39]``
 
 Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
 
@@ -223,11 +238,25 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - Unrouted nets
      - Router DRC violations
      - Equivalence
+   * - ``sng_ingress_parser``
+     - 424.8
+     - 9.7
+     - 9,176 and 4
+     - 0 of 8,831
+     - 0
+     - proved
    * - ``sng_ab_tracker``
      - 23.1
      - 12.3
      - 135,656 and 0
      - 0 of 130,914
+     - 0
+     - proved
+   * - ``sng_frame_ctl``
+     - 674.7
+     - 22.9
+     - 20,598 and 0
+     - 0 of 19,783
      - 0
      - proved
    * - ``sng_fanout``
@@ -249,6 +278,13 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 9.2
      - 24,669 and 20
      - 0 of 22,402
+     - 0
+     - proved
+   * - ``sng_nav_pub``
+     - 378.2
+     - 16.2
+     - 18,331 and 0
+     - 0 of 22,727
      - 0
      - proved
 
@@ -275,7 +311,8 @@ standard cells. Which of the two changes moved the tree was not found.
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
 tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
 
-The equivalence checks of the crossbar, the frame controller, the accumulator bank and the NAV publisher let an x
+The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank and the NAV
+publisher let an x
 of the reference take any value, because the reference findings name an x constant there (and in the crossbar an
 x index). The references of the other units hold no x.
 
