@@ -3,9 +3,9 @@ Physical design
 
 Sunangelo-INAV is synthesized at the slow corner of ASAP7 and laid out in the stock OpenROAD flow at 320 MHz
 (3,125 ps). The whole design is far past 40,000 cells, so it is laid out unit by unit, every unit from the same
-settings (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The crossbar is still past 40,000
-cells on its own, so it is laid out at a reduced size (see Layout). A unit passes when every net is
-routed, the router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast
+settings (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The A/B tracker and the resolver are
+laid out whole, although each is past 100,000 cells, because the layout takes either in under half an hour on
+three cores. The crossbar is laid out at a reduced size (see Layout). A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast
 (BC) corner, and the equivalence checker proves the routed netlist equal to the unit's RTL. The tools behind each
 step are listed in ``tools/README.rst``.
 
@@ -36,6 +36,9 @@ data like any other input.
    * - Minimum input delay
      - 40
      - A register straight behind the port, with no logic in front of it
+   * - Maximum output delay
+     - 1,000
+     - A third of the period is left to the receiving unit for its input logic and setup
    * - Minimum output delay
      - -20
      - The receiving register needs 20 ps of hold after the edge
@@ -49,7 +52,7 @@ corners. Its early value came from the fast corner and its late value from the s
 the crossbar). Every input therefore arrived too early at the slow corner, every output was captured too late at
 the fast corner, and a path from an input to an output lost the spread between the two values (112 ps in the A/B
 tracker). Hold repair filled the crossbar and the fan-out engine with buffers until it stopped at its limit.
-Synthesis reads the reference pin as the clock itself, so its estimate times the ports as before.
+Synthesis times these ports against ``clk`` itself, with its own estimate of the tree.
 
 Synthesis
 ---------
