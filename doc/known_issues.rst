@@ -21,7 +21,7 @@ Missed targets and checks not run
   figures in ``doc/physical.rst`` must be measured again on the final RTL.
 - The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
   multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
-  hold by 5.5 ps, with the maximum port delays still on a virtual clock and port pins on every second track.
+  hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.
 - ``make gate-top`` did not finish. On the full netlist the bench had not seen the end of the init sweep after
   40 minutes of simulation, so the top-level test on the netlist has no result.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of

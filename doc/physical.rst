@@ -307,7 +307,7 @@ lost the spread of 112 ps between the early and the late latency. It meets by 23
 
 The fan-out engine misses setup by 535.3 ps inside the unit, from the row select of a membership list
 (``u_list.g_macro.row_q``) to a multiplier. Its clock tree spans 483 ps to 932 ps of latency, and the launching
-register sits at the late end. In its first run of the same RTL, with only the minimum port delays on the
+register sits at the late end. In its first run of the same RTL, with only the minimum input delays on the
 register's pin and port pins on every second track, it met setup by 196.9 ps and hold by 5.5 ps with 102,754
 standard cells. Which of the two changes moved the tree was not found.
 
@@ -315,9 +315,8 @@ The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tile
 tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
 
 The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank and the NAV
-publisher let an x
-of the reference take any value, because the reference findings name an x constant there (and in the crossbar an
-x index). The references of the other units hold no x.
+publisher let an x of the reference take any value, because the reference findings name an x constant there (and
+in the crossbar an x index). The references of the other units hold no x.
 
 ``make gate-reset`` passes on the full netlist: every control output is known at the end of reset, and the lanes
 open 2,560 cycles after it. ``make gate-top`` ran for 51 minutes on the same netlist and was then stopped. The
