@@ -223,6 +223,11 @@ by the layout estimate):
      - 16,048
      - 6,837
      - ``u_bank.p1_op[438]`` to ``u_bank.p2[129]``
+   * - ``sng_resolver``
+     - 3.9
+     - 133,902
+     - 47,628
+     - ``ctl.slot_state[13]`` to ``u_resolver.blocked_backlog[15]``
    * - ``sng_nav_pub``
      - 18.1
      - 12,783
@@ -283,6 +288,13 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 0 of 22,402
      - 0
      - proved
+   * - ``sng_resolver``
+     - 268.9
+     - 8.0
+     - 180,969 and 40
+     - 0 of 174,136
+     - 0
+     - not run
    * - ``sng_nav_pub``
      - 378.2
      - 16.2
