@@ -294,7 +294,7 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 180,969 and 40
      - 0 of 174,136
      - 0
-     - not run
+     - proved
    * - ``sng_nav_pub``
      - 378.2
      - 16.2
