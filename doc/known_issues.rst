@@ -22,6 +22,8 @@ Missed targets and checks not run
 - The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
   multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
   hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.
+  A run with the current constraints and pins on every second track missed by 339.7 ps, so the cause is not the
+  pin spacing and was not found.
 - ``make gate-top`` did not finish. On the full netlist the bench had not seen the end of the init sweep after
   40 minutes of simulation, so the top-level test on the netlist has no result.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of

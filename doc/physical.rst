@@ -321,7 +321,8 @@ The fan-out engine misses setup by 535.3 ps inside the unit, from the row select
 (``u_list.g_macro.row_q``) to a multiplier. Its clock tree spans 483 ps to 932 ps of latency, and the launching
 register sits at the late end. In its first run of the same RTL, with only the minimum input delays on the
 register's pin and port pins on every second track, it met setup by 196.9 ps and hold by 5.5 ps with 102,754
-standard cells. Which of the two changes moved the tree was not found.
+standard cells. A third run with pins on every second track missed by 339.7 ps (hold 6.0 ps) with the same
+skew, so the pin spacing is not the cause. The cause was not found.
 
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
 tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
