@@ -150,8 +150,9 @@ values, with the cell models of the kit and the macro models in ``dv/models/``. 
 with every input idle and every data input unknown, and fails if any control output is unknown at the end of the
 reset, during the init sweep or in the 64 cycles after it. The control outputs are the four lane ready signals, the
 AXI4-Lite ready and valid signals, the valid signals of the trigger and NAV streams, and ``irq``. The init sweep
-ends when all four lanes are ready. ``make gate-reset GATE_UNIT=sng_fanout`` runs the same check on the
-fan-out engine's netlist, with ``init_done``, drain and host handshakes among its control outputs.
+ends when all four lanes are ready. After ``make synth-unit UNIT=sng_fanout``, the same check runs on the fan-out
+engine's netlist with ``make gate-reset GATE_UNIT=sng_fanout``, where ``init_done``, drain and host handshakes are
+among the control outputs.
 
 ``make gate-top`` runs one test of the quick top-level set on the same netlist, ``LatencyTest`` unless you name
 another with ``GATE_TEST``. It is the shortest test that measures tick to trigger. The bench (``top_gate`` in
