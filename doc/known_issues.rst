@@ -29,8 +29,9 @@ Missed targets and checks not run
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
-- The leg state (2,560 words) and the symbol lookup (1,024 words) keep the ``fakeregfile_128x64`` tile, whose pin
-  edge never routed clean in the accumulator bank.
+- The symbol lookup does not route (one run, ``make pnr-unit``): the router left 9,917 violations, corner
+  spacing on M4 at the pin edges of its 96 ``fakeregfile_128x64`` tiles, and the final report stopped on shorts.
+  The leg state keeps the same tile. Built from 64-word tiles, the lookup would take 192 macros.
 - The cover points of the test plan are not written yet, so ``make coverage`` checks lines and branches only.
 - The top-level hot-leg case with every basket firing is measured only in the long bench, outside CI, and only by
   reading a basket row back (575 cycles including the read interval), because no port shows the end of a walk.

@@ -209,6 +209,11 @@ by the layout estimate):
      - 18,140
      - 2,224
      - ``u_frame_ctl.tag_q[750]`` to ``u_frame_ctl.tag_q[696]``
+   * - ``sng_symbol_lookup``
+     - 548.8
+     - 13,030
+     - 28,214
+     - ``u_lookup.u_update.cur_way_q`` to ``u_lookup.u_update.cur_bucket_q[0]``
    * - ``sng_fanout``
      - 17.1
      - 33,976
@@ -324,6 +329,9 @@ register sits at the late end. In its first run of the same RTL, with only the m
 register's pin and port pins on every second track, it met setup by 196.9 ps and hold by 5.5 ps with 102,754
 standard cells. A third run with pins on every second track missed by 339.7 ps (hold 6.0 ps) with the same
 skew, so the pin spacing is not the cause. The cause was not found.
+
+The symbol lookup does not route. The router left 9,917 violations (corner spacing on M4 at the pin edges of
+its 96 ``fakeregfile_128x64`` tiles), and the final report stopped because wires of different nets touch.
 
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
 tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
