@@ -239,6 +239,11 @@ by the layout estimate):
      - 12,783
      - 1,861
      - ``u_nav_pub.emit_q[0]`` to ``u_nav_pub.low_bid_q[39]``
+   * - ``sng_regs``
+     - 172.2
+     - 27,725
+     - 3,720
+     - ``rst_n`` to ``u_regs.u_slice_counters.count[638]``
 
 Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
 
@@ -306,6 +311,13 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 16.2
      - 18,331 and 0
      - 0 of 22,727
+     - 0
+     - proved
+   * - ``sng_regs``
+     - 879.4
+     - 12.1
+     - 35,356 and 0
+     - 0 of 37,328
      - 0
      - proved
 
