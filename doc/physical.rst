@@ -348,9 +348,9 @@ its 96 ``fakeregfile_128x64`` tiles), and the final report stopped because wires
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
 tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
 
-The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank and the NAV
-publisher let an x of the reference take any value, because the reference findings name an x constant there (and
-in the crossbar an x index). The references of the other units hold no x.
+The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank, the NAV publisher
+and the register block let an x of the reference take any value, because the reference findings name an x
+constant there (and in the crossbar an x index). The references of the other units hold no x.
 
 ``make gate-reset`` passes on the full netlist: every control output is known at the end of reset, and the lanes
 open 2,560 cycles after it. ``make gate-top`` ran for 51 minutes on the same netlist and was then stopped. The
