@@ -16,9 +16,9 @@ Missed targets and checks not run
 - The full design meets 3,125 ps in synthesis with 1.3 ps to spare by the layout estimate (``make synth``), on
   the RTL before the scrub pass formats, whose current version does not build. The margin of the whole design in
   layout is not known, because the design is laid out unit by unit.
-- The accumulator bank, the scrubber and the register block were laid out on the RTL before the scrub pass
-  formats, and the leg state and the symbol lookup on RTL that is still being changed (``make pnr-unit``). Their
-  figures in ``doc/physical.rst`` must be measured again on the final RTL.
+- The accumulator bank and the register block were laid out on the RTL before the scrub pass formats, and the
+  leg state and the symbol lookup on RTL that is still being changed (``make pnr-unit``). The scrubber was only
+  synthesized. Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
 - The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
   multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
   hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.

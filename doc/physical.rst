@@ -324,10 +324,11 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
 The slacks are the worst over both corners. The cell counts include the tap cells, the port buffers and the hold
 buffers and leave out the fill cells. Every unit was laid out with the port delays on the unit's own tree.
 
-The accumulator bank, the scrubber and the register block were built from the RTL before the scrub pass formats,
-because their current RTL is halfway through that change and does not build. The full design was synthesized
-from the same earlier RTL, with the current RAM wrappers. The leg state and the symbol lookup were laid out on
-their current RTL, which is still being changed.
+The accumulator bank and the register block were laid out from the RTL before the scrub pass formats, because
+their current RTL is halfway through that change and does not build. The full design was synthesized from the
+same earlier RTL, with the current RAM wrappers. The symbol lookup and the leg state were laid out on their current
+RTL, which is still being changed. The scrubber was only synthesized, from the earlier RTL
+(``make synth-unit``: 98.8 ps, 40,794 cells).
 
 Hold is met in the crossbar and the fan-out engine now that the ports follow the unit's own tree at each corner.
 The crossbar has 65,008 standard cells where it had 83,545 with the virtual clock, and the fan-out engine 97,968
@@ -361,5 +362,5 @@ What was not run
 ----------------
 
 ``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved
-with ``make eq-unit``. The full design and the units whose RTL changes (leg state, scrubber, bank, fan-out, symbol
-lookup and register block) must be run again on their final RTL.
+with ``make eq-unit``. The scrubber was not laid out. The full design and the units whose RTL changes (leg state,
+scrubber, bank, fan-out, symbol lookup and register block) must be run again on their final RTL.
