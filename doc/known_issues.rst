@@ -31,7 +31,8 @@ Missed targets and checks not run
   uncertainty (100 ps for setup, 20 ps for hold).
 - The symbol lookup does not route (one run, ``make pnr-unit``): the router left 9,917 violations, corner
   spacing on M4 at the pin edges of its 96 ``fakeregfile_128x64`` tiles, and the final report stopped on shorts.
-  The leg state keeps the same tile. Built from 64-word tiles, the lookup would take 192 macros.
+  Built from 64-word tiles, the lookup would take 192 macros. The leg state, with 60 of the same tiles, still had
+  4,356 violations at the router's eleventh iteration when its layout was stopped for time.
 - The cover points of the test plan are not written yet, so ``make coverage`` checks lines and branches only.
 - The top-level hot-leg case with every basket firing is measured only in the long bench, outside CI, and only by
   reading a basket row back (575 cycles including the read interval), because no port shows the end of a walk.

@@ -344,7 +344,9 @@ standard cells. A third run with pins on every second track missed by 339.7 ps (
 skew, so the pin spacing is not the cause. The cause was not found.
 
 The symbol lookup does not route. The router left 9,917 violations (corner spacing on M4 at the pin edges of
-its 96 ``fakeregfile_128x64`` tiles), and the final report stopped because wires of different nets touch.
+its 96 ``fakeregfile_128x64`` tiles), and the final report stopped because wires of different nets touch. The
+leg state, with 60 of the same tiles, still had 4,356 violations at the router's eleventh iteration when its
+layout was stopped for time.
 
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
 tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
@@ -362,5 +364,5 @@ What was not run
 ----------------
 
 ``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved
-with ``make eq-unit``. The scrubber was not laid out. The full design and the units whose RTL changes (leg state,
+with ``make eq-unit``. The scrubber was not laid out, and the leg state's layout did not finish. The full design and the units whose RTL changes (leg state,
 scrubber, bank, fan-out, symbol lookup and register block) must be run again on their final RTL.
