@@ -13,13 +13,26 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The full design meets 3,125 ps in synthesis with 1.0 ps to spare by the layout estimate (``make synth``). The
-  margin of the whole design in layout is not known, because the design is laid out unit by unit.
-- In layout the crossbar (at reduced pool size) and the fan-out engine fail hold on paths from their input ports
-  (-150.8 ps and -108.2 ps, ``make pnr-unit``), where hold repair stopped at its buffer limit.
-- The accumulator bank did not route in three layout attempts (best run: 820 router violations on M4 at the
-  register-file macros' pin edges, ``make pnr-unit``).
-- The resolver, scrubber, symbol lookup, leg state, register block and NAV publisher have not been laid out.
+- The full design meets 3,125 ps in synthesis with 1.3 ps to spare by the layout estimate (``make synth``), on
+  the RTL before the scrub pass formats, whose current version does not build. The margin of the whole design in
+  layout is not known, because the design is laid out unit by unit.
+- The accumulator bank and the register block were laid out on the RTL before the scrub pass formats, and the
+  leg state and the symbol lookup on RTL that is still being changed (``make pnr-unit``). The scrubber was only
+  synthesized. Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
+- The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
+  multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
+  hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.
+  A run with the current constraints and pins on every second track missed by 339.7 ps, so the cause is not the
+  pin spacing and was not found.
+- ``make gate-top`` did not finish. On the full netlist the bench had not seen the end of the init sweep after
+  40 minutes of simulation, so the top-level test on the netlist has no result.
+- Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
+  the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
+  uncertainty (100 ps for setup, 20 ps for hold).
+- The symbol lookup does not route (one run, ``make pnr-unit``): the router left 9,917 violations, corner
+  spacing on M4 at the pin edges of its 96 ``fakeregfile_128x64`` tiles, and the final report stopped on shorts.
+  Built from 64-word tiles, the lookup would take 192 macros. The leg state, with 60 of the same tiles, still had
+  4,356 violations at the router's eleventh iteration when its layout was stopped for time.
 - Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
   from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
   quiet points, where every enabled basket is re-armed and then fired once from its ETF.

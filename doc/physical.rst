@@ -3,9 +3,9 @@ Physical design
 
 Sunangelo-INAV is synthesized at the slow corner of ASAP7 and laid out in the stock OpenROAD flow at 320 MHz
 (3,125 ps). The whole design is far past 40,000 cells, so it is laid out unit by unit, every unit from the same
-settings (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The crossbar is still past 40,000
-cells on its own, so it is laid out at a reduced size (see Layout). A unit passes when every net is
-routed, the router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast
+settings (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The A/B tracker and the resolver are
+laid out whole, although each is past 100,000 cells, because the layout takes either in under half an hour on
+three cores. The crossbar is laid out at a reduced size (see Layout). A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast
 (BC) corner, and the equivalence checker proves the routed netlist equal to the unit's RTL. The tools behind each
 step are listed in ``tools/README.rst``.
 
@@ -43,10 +43,16 @@ data like any other input.
      - -20
      - The receiving register needs 20 ps of hold after the edge
 
-Port delays refer to the virtual clock ``clk_neighbour`` of the same period. The neighbouring units sit on the
-same clock tree as the unit under layout, so the flow gives the virtual clock the latency of the built tree at
-every step after clock tree synthesis. Without that, every input would seem to arrive a full tree latency early,
-and hold repair would fill a large unit with buffers.
+Every port delay refers to ``clk`` at the clock pin of one register of the unit (the first that the timer lists).
+The neighbouring units sit on the same clock tree as the unit under layout, so their registers see the tree's
+arrival at that pin, at each corner. Before clock tree synthesis the clock is ideal and the pin's arrival is zero.
+
+A virtual clock that takes the latency of the built tree cannot do this, because its latency is one value for both
+corners. Its early value came from the fast corner and its late value from the slow corner (55 ps and 181 ps in
+the crossbar). Every input therefore arrived too early at the slow corner, every output was captured too late at
+the fast corner, and a path from an input to an output lost the spread between the two values (112 ps in the A/B
+tracker). Hold repair filled the crossbar and the fan-out engine with buffers until it stopped at its limit.
+Synthesis times these ports against ``clk`` itself, with its own estimate of the tree.
 
 Synthesis
 ---------
@@ -65,6 +71,9 @@ miss where every module meets on its own. The slack of the netlist as written is
 guide, because it times every high-fanout net unbuffered (a reset or an address net of 60 loads alone shows
 several nanoseconds).
 
+You can synthesize the full design from another file list with ``SYNTH_TOP_LIST`` (``rtl/sng_default.f`` by
+default).
+
 ``make synth-unit UNIT=sng_ingress_parser`` synthesizes one unit as the top, so that you can time it on its own.
 Its file list is ``rtl/sng_rtl.f`` unless you name another with ``SYNTH_UNIT_LIST``. A unit with stream or pulse
 interface ports is built through its shell in ``syn/units/`` (for example ``sng_ingress_parser_flat``). The shell
@@ -79,21 +88,37 @@ Layout
 (``build/pnr/UNIT/``), the summary script ``syn/pnr_summary.py`` and the equivalence check, and fails at the end
 if one unit failed. ``make pnr-unit UNIT=...`` lays out one unit and ``make eq-unit UNIT=...`` proves its routed
 netlist. The summary script reads the flow's final metrics and the router's DRC count, and counts the nets of the
-final DEF that have two or more connections and no routed wire.
+final DEF that have two or more connections and no routed wire. The layout takes three cores (``PNR_CORES``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Why it is laid out
+   * - Unit (``UNIT``)
+     - Contents
    * - ``sng_ingress_parser``
-     - The first unit of every lane, with its lane FIFO in a register-file macro
+     - The parser of one lane, with its lane FIFO in a register-file macro
+   * - ``sng_ab_tracker``
+     - The A/B tracker with both venue pipes and the slice switch
+   * - ``sng_frame_ctl``
+     - The frame controller
+   * - ``sng_symbol_lookup``
+     - The symbol lookup of one slice, with its cuckoo ways in register-file macros
+   * - ``sng_leg_state``
+     - The leg state of one slice
    * - ``sng_fanout``
-     - The pricing slice unit with the 32x33 multipliers and the membership lists, the largest that fits
+     - The fan-out engine of one slice, with the 32x33 multipliers and the membership lists
    * - ``sng_xbar``
      - The crossbar and iSLIP scheduler, at a quarter of its side-buffer pool
    * - ``sng_accum_bank``
      - One accumulator bank, with its rows in register-file macros
+   * - ``sng_resolver``
+     - The resolver with its eight lanes and the trigger merge
+   * - ``sng_scrubber``
+     - The scrubber and weight swap
+   * - ``sng_nav_pub``
+     - The NAV publisher
+   * - ``sng_regs``
+     - The register block with the table window and the counters
 
 A unit that is laid out at a reduced size has a file list of its own in ``syn/units/`` (``UNIT.f``) that sets the
 parameters of its shell. ``make pnr-unit`` and ``make pnr`` synthesize the unit from that list, and
@@ -104,19 +129,40 @@ layout holds the same 40 ``fakeregfile_64x64`` macros as the full crossbar.
 
 The settings are the same for every unit: both corners (``CORNERS = WC BC``, setup and hold timed at each), the
 four macros as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a core utilization of 25% and a placement density of
-0.60, a macro halo of 2 um, and macros allowed without GDS cells (``GDS_ALLOW_EMPTY = fake.*``).
+0.60, a macro halo of 2 um, port pins on every track, and macros allowed without GDS cells
+(``GDS_ALLOW_EMPTY = fake.*``). Pins on every second track, the flow's default, left no room for the 6,344 ports
+of the NAV publisher on the edge of its core.
 
-``make gate-reset`` runs the synthesized netlist of ``sng_fanout``, the largest unit laid out, in the simulator
-from unknown values, with the cell models of the kit and the macro models in ``dv/models/``. It holds the reset
-for 16 cycles with every input idle and every data input unknown, and fails if any control output (ready, valid,
-``init_done``, drain and host handshakes) is unknown at the end of the reset, during the init sweep or in the 64
-cycles after ``init_done``.
+The one-read one-write RAM wrapper builds every array of up to 128 words from ``fakeregfile_64x64`` tiles and
+only deeper arrays from ``fakeregfile_128x64``. The router left violations at the pin edge of every
+``fakeregfile_128x64`` in three layouts of the accumulator bank, whatever the placement. Its M4 pins sit at a
+0.144 um pitch and its M4 power straps begin 0.048 um from the pin edge, where those of ``fakeregfile_64x64``
+begin 0.096 um from it. A bank row of 128 words now takes two tiles in depth, 20 macros in all, and routes clean.
+Note that the leg state (2,560 words) and the symbol lookup (1,024 words) still use the 128-word tile. Both
+wrappers also widen a short address to the tile's own, so a memory shallower than its tile drives no address pin
+from an unknown value.
+
+Gate level
+----------
+
+``make gate-reset`` runs the synthesized netlist of the full design (``make synth``) in the simulator from unknown
+values, with the cell models of the kit and the macro models in ``dv/models/``. It holds the reset for 16 cycles
+with every input idle and every data input unknown, and fails if any control output is unknown at the end of the
+reset, during the init sweep or in the 64 cycles after it. The control outputs are the four lane ready signals, the
+AXI4-Lite ready and valid signals, the valid signals of the trigger and NAV streams, and ``irq``. The init sweep
+ends when all four lanes are ready. After ``make synth-unit UNIT=sng_fanout``, the same check runs on the fan-out
+engine's netlist with ``make gate-reset GATE_UNIT=sng_fanout``, where ``init_done``, drain and host handshakes are
+among the control outputs.
+
+``make gate-top`` runs one test of the quick top-level set on the same netlist, ``LatencyTest`` unless you name
+another with ``GATE_TEST``. It is the shortest test that measures tick to trigger. The bench (``top_gate`` in
+``dv/gate/bench.toml``) is not part of ``make test``, because it needs the netlist.
 
 Results
 -------
 
-Every figure below was measured on the current RTL, except where a row says otherwise. Synthesis of the full
-default build, by ``make synth`` at the slow corner (slack by the layout estimate):
+Synthesis of the full default build, by ``make synth SYNTH_TOP_LIST=...`` at the slow corner (slack by the layout
+estimate), on the RTL before the scrub pass formats:
 
 .. list-table::
    :header-rows: 1
@@ -128,18 +174,17 @@ default build, by ``make synth`` at the slow corner (slack by the layout estimat
      - Area (um2)
      - Worst path
    * - ``sng_top``
-     - 1.0
-     - 867,752
-     - not reported
-     - 1,106,348
-     - In the fan-out engine's multiplier
+     - 1.3
+     - 874,498
+     - 169,850
+     - 1,124,569
+     - The final add of a 32x33 multiplier in the fan-out engine (``lower_q`` to ``p``)
 
-The full design meets 320 MHz. A first run missed by 149 ps from the parser's frame position register into its UDP
-checksum accumulator. The checksum word enables are now computed a beat early and registered beside the beat's
-data, so the accumulator adders start from flops. Note that synthesis spends spare time on area, so a slack
-close to zero in these tables does not mean that a path has no margin.
+Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
+has no margin.
 
-Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the layout estimate):
+Synthesis of each unit as it is laid out, by the synthesis step of ``make pnr-unit`` at the slow corner (slack
+by the layout estimate):
 
 .. list-table::
    :header-rows: 1
@@ -150,55 +195,55 @@ Synthesis of each unit, by ``make synth-unit`` at the slow corner (slack by the 
      - Area (um2)
      - Worst path
    * - ``sng_ingress_parser``
-     - 11.5
-     - 6,284
+     - 1.0
+     - 6,264
      - 1,843
-     - ``s1_start_q`` to the UDP word enables ``u_header.udp_words``
+     - ``u_parser.s1_start_q`` to ``u_parser.u_header.udp_words[2]``
+   * - ``sng_ab_tracker``
+     - 3.6
+     - 113,350
+     - 15,905
+     - ``lane_in_data[203]`` to ``u_tracker.g_venue[0].u_pipe.fwd[14]``
+   * - ``sng_frame_ctl``
+     - 22.4
+     - 18,140
+     - 2,224
+     - ``u_frame_ctl.tag_q[750]`` to ``u_frame_ctl.tag_q[696]``
    * - ``sng_symbol_lookup``
-     - 524.0
-     - 11,528
-     - 14,831
-     - ``u_update.cur_way_q`` to ``u_update.cur_bucket_q``
-   * - ``sng_leg_state``
-     - 3.5
-     - 34,097
-     - 48,979
-     - ``s1_leg_q`` to ``s2_d_ask_q``
+     - 548.8
+     - 13,030
+     - 28,214
+     - ``u_lookup.u_update.cur_way_q`` to ``u_lookup.u_update.cur_bucket_q[0]``
    * - ``sng_fanout``
-     - 8.5
-     - 33,943
-     - 115,526
-     - List macro row select ``u_list.g_macro.row_q`` to the partial product ``u_mul_bid.low_high_q``
-   * - ``sng_accum_bank``
-     - 18.2
-     - 15,603
-     - 4,945
-     - ``p1_op`` to ``p2``
-   * - ``sng_resolver``
-     - 2.8
-     - 133,688
-     - 44,648
-     - Input ``ctl.slot_state`` to ``held`` of a resolver lane
-   * - ``sng_regs``
-     - 20.9
-     - 28,119
-     - 3,758
-     - Input ``rst_n`` to the slice event counters
-   * - ``sng_nav_pub``
-     - 0.5
-     - 12,798
-     - 1,861
-     - ``emit_q`` to ``low_bid_q``
-   * - ``sng_xbar``
-     - 167.6
-     - 56,056
-     - 16,993
-     - Output queue read pointer ``out_rd_q`` to output ``upd_out_data``
+     - 17.1
+     - 33,976
+     - 115,532
+     - ``u_fanout.g_set[0].u_list.g_macro.row_q[4]`` to ``u_fanout.g_port[0].u_port.u_mul_ask.low_high_q[32]``
    * - ``sng_xbar`` at the layout size
-     - 493.8
-     - 39,333
-     - 14,779
-     - ``u_pool.count_q`` to the link pointers ``next_q`` of an input
+     - 627.5
+     - 39,868
+     - 14,867
+     - ``u_xbar.u_pool.count_q[2]`` to ``u_xbar.u_pool.g_input[5].next_q[39]``
+   * - ``sng_accum_bank``
+     - 5.5
+     - 16,048
+     - 6,837
+     - ``u_bank.p1_op[438]`` to ``u_bank.p2[129]``
+   * - ``sng_resolver``
+     - 3.9
+     - 133,902
+     - 47,628
+     - ``ctl.slot_state[13]`` to ``u_resolver.blocked_backlog[15]``
+   * - ``sng_nav_pub``
+     - 18.1
+     - 12,783
+     - 1,861
+     - ``u_nav_pub.emit_q[0]`` to ``u_nav_pub.low_bid_q[39]``
+   * - ``sng_regs``
+     - 172.2
+     - 27,725
+     - 3,720
+     - ``rst_n`` to ``u_regs.u_slice_counters.count[638]``
 
 Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
 
@@ -213,70 +258,111 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - Router DRC violations
      - Equivalence
    * - ``sng_ingress_parser``
-     - 507.3
-     - 9.4
-     - 10,669 and 4
-     - 0 of 10,568
+     - 424.8
+     - 9.7
+     - 9,176 and 4
+     - 0 of 8,831
+     - 0
+     - proved
+   * - ``sng_ab_tracker``
+     - 23.1
+     - 12.3
+     - 135,656 and 0
+     - 0 of 130,914
+     - 0
+     - proved
+   * - ``sng_frame_ctl``
+     - 674.7
+     - 22.9
+     - 20,598 and 0
+     - 0 of 19,783
      - 0
      - proved
    * - ``sng_fanout``
-     - 55.7
-     - -108.2
-     - 124,184 and 40
-     - 0 of 88,418
+     - -535.3
+     - 7.2
+     - 97,968 and 40
+     - 0 of 78,816
      - 0
      - proved
    * - ``sng_xbar`` at the layout size
-     - 711.3
-     - -150.8
-     - 83,545 and 40
-     - 0 of 81,054
+     - 957.5
+     - 3.3
+     - 65,008 and 40
+     - 0 of 61,783
      - 0
      - proved
-   * - ``sng_accum_bank``, best of three runs
-     - 491.4 after global route
-     - -9.0 after global route
-     - 10 macros
-     - not counted
-     - 820
-     - not run
+   * - ``sng_accum_bank``
+     - 740.4
+     - 9.2
+     - 24,669 and 20
+     - 0 of 22,402
+     - 0
+     - proved
+   * - ``sng_resolver``
+     - 268.9
+     - 8.0
+     - 180,969 and 40
+     - 0 of 174,136
+     - 0
+     - proved
+   * - ``sng_nav_pub``
+     - 378.2
+     - 16.2
+     - 18,331 and 0
+     - 0 of 22,727
+     - 0
+     - proved
+   * - ``sng_regs``
+     - 879.4
+     - 12.1
+     - 35,356 and 0
+     - 0 of 37,328
+     - 0
+     - proved
 
-The slacks are the worst over both corners. The cell counts include the tap cells and the hold buffers and leave
-out the fill cells. ``make gate-reset`` passes on the current fan-out netlist, with every control output known.
+The slacks are the worst over both corners. The cell counts include the tap cells, the port buffers and the hold
+buffers and leave out the fill cells. Every unit was laid out with the port delays on the unit's own tree.
 
-The RAM wrappers now read zero from a row index past the last tile, so every row index selects a defined word.
-The reference of the fan-out engine holds no x since then, and its check was run again with no x of the reference
-free to take any value. The parser's reference still holds an x constant, so its check lets an x of the reference
-take any value, as does the crossbar's at the layout size. There each input memory is 16 deep on a 64-deep tile,
-and the one-read one-write wrapper passes address bits beyond the 4-bit address to the tile, which read as x.
+The accumulator bank and the register block were laid out from the RTL before the scrub pass formats, because
+their current RTL is halfway through that change and does not build. The full design was synthesized from the
+same earlier RTL, with the current RAM wrappers. The symbol lookup and the leg state were laid out on their current
+RTL, which is still being changed. The scrubber was only synthesized, from the earlier RTL
+(``make synth-unit``: 98.8 ps, 40,794 cells).
 
-Hold is missed in two units, both on paths from input ports. In the crossbar the 2,056 data inputs drive the write
-data pins of the pool memories directly (``upd_in_data`` to ``u_pool.g_input[0].u_payload``). In the fan-out
-engine the worst path runs from ``host.req_valid`` to ``host_wait_q``. The port delays are timed against the
-earliest arrival of the clock at any register, and one latency serves both corners. Each such path therefore needs
-up to 200 ps of delay at the slow corner, and hold repair stopped at its limit on added buffers (11,609 in the
-crossbar, 19,772 in the fan-out engine). The fan-out engine met hold by 6.0 ps in its previous layout, on the RTL
-before the RAM wrapper change. A register between the crossbar inputs and the pool memories, or a port clock
-latency of its own for each corner, is needed before these two units can pass.
+Hold is met in the crossbar and the fan-out engine now that the ports follow the unit's own tree at each corner.
+The crossbar has 65,008 standard cells where it had 83,545 with the virtual clock, and the fan-out engine 97,968
+where it had 124,184. The A/B tracker missed setup by 80.0 ps with the virtual clock, on a path from a lane input
+through the venue pipe to the frame controller link (``lane_in_data`` to ``frames.frames``), because such a path
+lost the spread of 112 ps between the early and the late latency. It meets by 23.1 ps now.
 
-The accumulator bank did not route in three runs. In the first two (core utilization 40% and 25%, macros placed
-by the macro placer) the router left 820 and 905 violations, nearly all on M4 at the pin edges of register-file
-macros that faced a neighbour 2 to 3 um away. The third run placed the ten macros in two rows of five on a
-180 um die, every one with its pin edge toward 26 um of open rows, and left 3,270 violations (2,982 on M4 and 216
-on M5) with 539.9 ps of setup and 1.2 ps of hold slack after global route. All but seven of them lie within
-0.07 um of the pin edge of a macro, on its M4 pins or on the M5 track above them, so the channel width is not the
-cause. The pins of ``fakeregfile_128x64``
-sit at a 0.144 um pitch on M4, and its M4 power straps begin 0.048 um from the pin edge. The ``fakeregfile_64x64``
-straps begin 0.096 um from that edge, and its pins routed without a violation in the parser and the crossbar.
-The third placement was not kept in ``syn/config.mk`` because it routed worse than the macro placer. The table
-keeps the first run, which predates the alignment of the port clock with the tree, so its hold slack is not
-comparable with the others.
+The fan-out engine misses setup by 535.3 ps inside the unit, from the row select of a membership list
+(``u_list.g_macro.row_q``) to a multiplier. Its clock tree spans 483 ps to 932 ps of latency, and the launching
+register sits at the late end. In its first run of the same RTL, with only the minimum input delays on the
+register's pin and port pins on every second track, it met setup by 196.9 ps and hold by 5.5 ps with 102,754
+standard cells. A third run with pins on every second track missed by 339.7 ps (hold 6.0 ps) with the same
+skew, so the pin spacing is not the cause. The cause was not found.
+
+The symbol lookup does not route. The router left 9,917 violations (corner spacing on M4 at the pin edges of
+its 96 ``fakeregfile_128x64`` tiles), and the final report stopped because wires of different nets touch. The
+leg state, with 60 of the same tiles, still had 4,356 violations at the router's eleventh iteration when its
+layout was stopped for time.
+
+The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
+tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
+
+The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank, the NAV publisher
+and the register block let an x of the reference take any value, because the reference findings name an x
+constant there (and in the crossbar an x index). The references of the other units hold no x.
+
+``make gate-reset`` passes on the full netlist: every control output is known at the end of reset, and the lanes
+open 2,560 cycles after it. ``make gate-top`` ran for 51 minutes on the same netlist and was then stopped. The
+simulator took 11 minutes to bind the bench's drivers to the ports, and in the 40 minutes after the test began
+(cycle 10) the bench printed nothing more, so it had not seen the end of the init sweep. Its result is not known.
 
 What was not run
 ----------------
 
 ``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved
-with ``make eq-unit``.
-
-The resolver (133,688 cells) is past 40,000 cells and is not laid out. The scrubber, the symbol lookup, the
-leg state, the register block and the NAV publisher are not laid out either.
+with ``make eq-unit``. The scrubber was not laid out, and the leg state's layout did not finish. The full design and the units whose RTL changes (leg state,
+scrubber, bank, fan-out, symbol lookup and register block) must be run again on their final RTL.

@@ -2,6 +2,8 @@
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS ?= 4
+# The layout shares the machine, so it takes fewer cores than synthesis
+PNR_CORES ?= 3
 SYNTH_EFFORT ?= high
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR := $(BUILD)/pnr
@@ -22,6 +24,7 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # A unit with stream ports is built through its flat shell in syn/units
 UNIT ?= sng_ingress_parser
 SYNTH_UNIT_LIST ?= rtl/sng_rtl.f
+SYNTH_TOP_LIST ?= rtl/sng_default.f
 unit_shell = $(wildcard syn/units/$(1)_flat.sv)
 unit_top = $(if $(call unit_shell,$(1)),$(1)_flat,$(1))
 
@@ -39,13 +42,11 @@ synth_unit = $(call synth_run,$(call unit_top,$(1)),$(2) $(call unit_shell,$(1))
 # A unit laid out at a reduced size takes its parameters from its own file list in syn/units
 unit_layout_list = $(or $(wildcard syn/units/$(1).f),$(SYNTH_UNIT_LIST))
 
-# Layout of one unit in the stock flow, with the router in place of openroad. The flow clears variables it does
-# not know before each step, so the virtual clock of the port delays is aligned with the tree by a hook of every
-# timed step instead of PNR_ALIGN_VIRTUAL_CLOCKS. A unit that misses in synthesis is still laid out, to measure it.
-PNR_HOOKS = $(foreach step,CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT,PRE_$(step)_TCL=$(ROOT)/tools/align_ports.tcl)
-pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; \
+# Layout of one unit in the stock flow, with the router in place of openroad. A unit that misses in synthesis is
+# still laid out, to measure it.
+pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; mkdir -p $(PNR_DIR); \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
-  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(SYNTH_THREADS) $(PNR_HOOKS) finish > $(PNR_DIR)/$(1).log 2>&1 || \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$(1).log 2>&1 || \
   { tail -n 30 $(PNR_DIR)/$(1).log; exit 1; }; \
   python3 syn/pnr_summary.py $(PNR_DIR)/$(1)
 pnr_unit = { $(call synth_unit,$(1),$(call unit_layout_list,$(1))) || echo "pnr: $(1) misses in synthesis"; } && ( $(call pnr_flow,$(1)) )
@@ -70,12 +71,13 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
   if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
   else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
 
-PNR_UNITS ?= sng_ingress_parser sng_accum_bank sng_fanout sng_xbar
+PNR_UNITS ?= sng_ingress_parser sng_ab_tracker sng_frame_ctl sng_symbol_lookup sng_leg_state sng_fanout sng_xbar \
+  sng_accum_bank sng_resolver sng_scrubber sng_nav_pub sng_regs
 
 .PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset
 
 synth:
-	@$(call synth_run,sng_top,rtl/sng_default.f,$(SYNTH_DIR)/sng_top)
+	@$(call synth_run,sng_top,$(SYNTH_TOP_LIST),$(SYNTH_DIR)/sng_top)
 
 synth-unit:
 	@$(call synth_unit,$(UNIT),$(SYNTH_UNIT_LIST))
@@ -91,16 +93,36 @@ pnr:
 	@failed=""; $(foreach unit,$(PNR_UNITS),( $(call pnr_unit,$(unit)) && $(call eq_unit,$(unit)) ) || failed="$$failed $(unit)";) \
 	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; echo "pnr: PASS"
 
-# Reset of the fan-out netlist from an unknown state, with the kit's cell models and the macro models of dv/models
-GATE_UNIT = sng_fanout
+# Gate-level runs on a synthesized netlist, with the kit's cell models and the macro models of dv/models. The
+# full design is the default; GATE_UNIT=sng_fanout runs the reset check on the fan-out engine's netlist instead.
+GATE_UNIT ?= sng_top
+GATE_NETLIST = $(SYNTH_DIR)/$(GATE_UNIT)/$(call unit_top,$(GATE_UNIT)).v
+GATE_TB = $(if $(filter sng_top,$(GATE_UNIT)),sng_gate_top_tb,sng_gate_reset_tb)
+GATE_TB_SOURCES = $(if $(filter sng_top,$(GATE_UNIT)),rtl/sng_pkg.sv dv/gate/sng_gate_top_tb.sv,dv/gate/sng_gate_reset_tb.sv)
+GATE_TEST ?= LatencyTest
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_MODELS = $(ASAP7_CELL_MODELS) $(addprefix $(ROOT)/,$(wildcard dv/models/*.sv))
 
-gate-reset:
-	@echo "gate-reset: $(GATE_UNIT) netlist, log in $(BUILD)/gate/sim.log"
-	@mkdir -p $(BUILD)/gate
-	@cd $(BUILD)/gate && poppy sim -nospecify --timescale 1ns/1ps --top sng_gate_reset_tb \
-	  $(ASAP7_CELL_MODELS) $(addprefix $(ROOT)/,$(wildcard dv/models/*.sv)) \
-	  $(SYNTH_DIR)/$(GATE_UNIT)/$(GATE_UNIT)_flat.v $(ROOT)/dv/gate/sng_gate_reset_tb.sv > sim.log 2>&1 || \
+.PHONY: gate-netlist gate-top
+
+gate-netlist:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+
+# Reset from an unknown state: every control output must be known at the end of reset and after it
+gate-reset: gate-netlist
+	@echo "gate-reset: $(GATE_UNIT) netlist, log in $(BUILD)/gate/$(GATE_UNIT)/sim.log"
+	@mkdir -p $(BUILD)/gate/$(GATE_UNIT)
+	@cd $(BUILD)/gate/$(GATE_UNIT) && poppy sim -nospecify --timescale 1ns/1ps --top $(GATE_TB) \
+	  $(GATE_MODELS) $(GATE_NETLIST) $(addprefix $(ROOT)/,$(GATE_TB_SOURCES)) > sim.log 2>&1 || \
 	  { tail -n 20 sim.log; echo "gate-reset: FAIL"; exit 1; }
-	@grep "gate reset" $(BUILD)/gate/sim.log
-	@grep -q "gate reset: PASS" $(BUILD)/gate/sim.log || { echo "gate-reset: FAIL"; exit 1; }
+	@grep "gate reset" $(BUILD)/gate/$(GATE_UNIT)/sim.log
+	@grep -q "gate reset: PASS" $(BUILD)/gate/$(GATE_UNIT)/sim.log || { echo "gate-reset: FAIL"; exit 1; }
+
+# One top-level test on the synthesized full design, through the bench runner. The cell models set a 10 ps
+# precision, which cannot hold the bench's clock, so every file takes 1 ps.
+gate-top: GATE_UNIT = sng_top
+gate-top: gate-netlist
+	@mkdir -p $(BUILD)/gate
+	@printf '%s\n' $(GATE_MODELS) $(GATE_NETLIST) > $(BUILD)/gate/top_gate.f
+	@echo "gate-top: $(GATE_TEST) on the $(GATE_NETLIST) netlist"
+	SNG_SIM_RUN="$(SNG_SIM_RUN) -nospecify --timescale-override 1ns/1ps" SNG_TEST_FILTER=$(GATE_TEST) python3 dv/run.py --seed $(SEED) top_gate
