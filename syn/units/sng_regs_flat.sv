@@ -2,6 +2,7 @@
 
 module sng_regs_flat
   import sng_pkg::*;
+  import sng_scrub_pkg::*;
   import sng_regs_pkg::*;
 #(
     parameter bit NAV_PUB_EN = 1'b1,
@@ -53,6 +54,9 @@ module sng_regs_flat
     sng_host_if.host tracker_host,
     sng_bg_if.host basket_bg,
     output logic [BANK_W-1:0] basket_bg_bank,
+    output logic table_note_cmd_valid,
+    output host_req_t table_note_cmd,
+    output logic table_note_busy,
 
     input logic [         LANES-1:0][EV_PARSE_COUNT-1:0] parse_events,
     input logic [         LANES-1:0][EV_TRACK_COUNT-1:0] track_events,
@@ -60,8 +64,9 @@ module sng_regs_flat
     input logic [  EV_OUT_COUNT-1:0]                     out_events,
     input logic [EV_SCRUB_COUNT-1:0]                     scrub_events,
 
-    input  logic init_done,
-    input  logic swap_active,
+    input logic init_done,
+    input logic swap_active,
+    input scrub_status_t scrub_status,
     output logic irq
 );
 
@@ -77,6 +82,15 @@ module sng_regs_flat
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  sng_table_note_if table_note (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign table_note_cmd_valid = table_note.cmd_valid;
+  assign table_note_cmd       = table_note.cmd;
+  assign table_note_busy      = table_note.busy;
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     assign lookup_req_valid[slice]      = lookup_host[slice].req_valid;
@@ -130,6 +144,7 @@ module sng_regs_flat
       .tracker_host  (tracker_host),
       .basket_bg     (basket_bg),
       .basket_bg_bank(basket_bg_bank),
+      .table_note    (table_note),
       .parse_events  (parse_events),
       .track_events  (track_events),
       .slice_events  (slice_events),
@@ -137,6 +152,7 @@ module sng_regs_flat
       .scrub_events  (scrub_events),
       .init_done     (init_done),
       .swap_active   (swap_active),
+      .scrub_status  (scrub_status),
       .irq           (irq)
   );
 
