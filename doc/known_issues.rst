@@ -13,9 +13,8 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The full design meets 3,125 ps in synthesis with 1.3 ps to spare by the layout estimate (``make synth``), on
-  the RTL before the scrub pass formats, whose current version does not build. The margin of the whole design in
-  layout is not known, because the design is laid out unit by unit.
+- The full design meets 3,125 ps in synthesis with 14.0 ps to spare by the layout estimate (``make synth``, final
+  RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
 - The accumulator bank and the register block were laid out on the RTL before the scrub pass formats, and the
   leg state and the symbol lookup on RTL that is still being changed (``make pnr-unit``). The scrubber was only
   synthesized. Their figures in ``doc/physical.rst`` must be measured again on the final RTL.

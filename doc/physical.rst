@@ -161,8 +161,8 @@ another with ``GATE_TEST``. It is the shortest test that measures tick to trigge
 Results
 -------
 
-Synthesis of the full default build, by ``make synth SYNTH_TOP_LIST=...`` at the slow corner (slack by the layout
-estimate), on the RTL before the scrub pass formats:
+Synthesis of the full default build, by ``make synth`` at the slow corner (slack by the layout estimate), on the
+final RTL of this release:
 
 .. list-table::
    :header-rows: 1
@@ -174,11 +174,13 @@ estimate), on the RTL before the scrub pass formats:
      - Area (um2)
      - Worst path
    * - ``sng_top``
-     - 1.3
-     - 874,498
-     - 169,850
-     - 1,124,569
-     - The final add of a 32x33 multiplier in the fan-out engine (``lower_q`` to ``p``)
+     - 14.0
+     - 904,233
+     - 176,733
+     - 1,075,869
+     - A stage of the leg pipeline in slice 0 (``u_leg_state.u_pipe.s1_q[412]`` to ``s2_q[411]``)
+
+The earlier RTL, before the scrub pass formats, gave 1.3 ps, 874,498 cells and 169,850 registers.
 
 Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
 has no margin.
