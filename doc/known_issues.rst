@@ -15,9 +15,8 @@ Missed targets and checks not run
 
 - The full design meets 3,125 ps in synthesis with 14.0 ps to spare by the layout estimate (``make synth``, final
   RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
-- The accumulator bank and the register block were laid out on the RTL before the scrub pass formats, and the
-  leg state and the symbol lookup on RTL that is still being changed (``make pnr-unit``). The scrubber was only
-  synthesized. Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
+- The parser, the A/B tracker, the frame controller and the resolver were laid out on earlier RTL, which has
+  changed since (``make pnr-unit``). Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
 - The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
   multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
   hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.
@@ -28,10 +27,12 @@ Missed targets and checks not run
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
-- The symbol lookup does not route (one run, ``make pnr-unit``): the router left 9,917 violations, corner
-  spacing on M4 at the pin edges of its 96 ``fakeregfile_128x64`` tiles, and the final report stopped on shorts.
-  Built from 64-word tiles, the lookup would take 192 macros. The leg state, with 60 of the same tiles, still had
-  4,356 violations at the router's eleventh iteration when its layout was stopped for time.
+- The symbol lookup does not route on the final RTL (``make pnr-unit``). With one table copy in 48
+  ``fakeregfile_128x64`` tiles the router left 7,040 violations, 5,534 of them on M4 at the tiles' pin edges, and
+  the final report stopped on 718 places where wires of different nets touch. No timing or equivalence result
+  exists for it. On earlier RTL, with 96 tiles, it left 9,917 violations.
+- The leg state has no finished layout. On earlier RTL, with 60 ``fakeregfile_128x64`` tiles, it still had 4,356
+  router violations at the router's eleventh iteration when its layout was stopped for time.
 - Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
   from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
   quiet points, where every enabled basket is re-armed and then fired once from its ETF.

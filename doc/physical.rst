@@ -186,66 +186,85 @@ Note that synthesis spends spare time on area, so a slack close to zero in these
 has no margin.
 
 Synthesis of each unit as it is laid out, by the synthesis step of ``make pnr-unit`` at the slow corner (slack
-by the layout estimate):
+by the layout estimate). The RTL column says whether the unit was built from the final RTL of this release, from
+earlier RTL that has changed since, or from earlier RTL whose source is unchanged in the final release.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Worst setup slack (ps)
      - Cells
      - Area (um2)
      - Worst path
    * - ``sng_ingress_parser``
+     - earlier
      - 1.0
      - 6,264
      - 1,843
      - ``u_parser.s1_start_q`` to ``u_parser.u_header.udp_words[2]``
    * - ``sng_ab_tracker``
+     - earlier
      - 3.6
      - 113,350
      - 15,905
      - ``lane_in_data[203]`` to ``u_tracker.g_venue[0].u_pipe.fwd[14]``
    * - ``sng_frame_ctl``
+     - earlier
      - 22.4
      - 18,140
      - 2,224
      - ``u_frame_ctl.tag_q[750]`` to ``u_frame_ctl.tag_q[696]``
    * - ``sng_symbol_lookup``
-     - 548.8
-     - 13,030
-     - 28,214
-     - ``u_lookup.u_update.cur_way_q`` to ``u_lookup.u_update.cur_bucket_q[0]``
+     - final
+     - 567.7
+     - 11,508
+     - 14,829
+     - ``u_lookup.u_update.cur_way_q`` to ``u_lookup.u_update.cur_bucket_q[9]``
    * - ``sng_fanout``
-     - 17.1
-     - 33,976
-     - 115,532
-     - ``u_fanout.g_set[0].u_list.g_macro.row_q[4]`` to ``u_fanout.g_port[0].u_port.u_mul_ask.low_high_q[32]``
+     - final
+     - 3.5
+     - 38,505
+     - 115,666
+     - ``u_fanout.g_set[1].u_list.g_macro.row_q[3]`` to ``u_fanout.g_port[1].u_port.u_mul_bid.low_high_q[32]``
    * - ``sng_xbar`` at the layout size
+     - earlier, unchanged
      - 627.5
      - 39,868
      - 14,867
      - ``u_xbar.u_pool.count_q[2]`` to ``u_xbar.u_pool.g_input[5].next_q[39]``
    * - ``sng_accum_bank``
-     - 5.5
-     - 16,048
-     - 6,837
-     - ``u_bank.p1_op[438]`` to ``u_bank.p2[129]``
+     - final
+     - 28.1
+     - 20,426
+     - 7,503
+     - ``u_bank.p1_op[497]`` to ``u_bank.p2[127]``
    * - ``sng_resolver``
+     - earlier
      - 3.9
      - 133,902
      - 47,628
      - ``ctl.slot_state[13]`` to ``u_resolver.blocked_backlog[15]``
+   * - ``sng_scrubber``
+     - final
+     - 23.7
+     - 39,874
+     - 203,513
+     - ``u_scrubber.u_dot.u_bid_mul.upper_q[16]`` to ``u_scrubber.u_dot.u_bid_mul.p[64]``
    * - ``sng_nav_pub``
+     - earlier, unchanged
      - 18.1
      - 12,783
      - 1,861
      - ``u_nav_pub.emit_q[0]`` to ``u_nav_pub.low_bid_q[39]``
    * - ``sng_regs``
-     - 172.2
-     - 27,725
-     - 3,720
-     - ``rst_n`` to ``u_regs.u_slice_counters.count[638]``
+     - final
+     - 42.4
+     - 28,627
+     - 3,815
+     - ``rst_n`` to ``u_regs.u_parse_counters.count[799]``
+
 
 Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
 
@@ -253,6 +272,7 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Worst setup slack (ps)
      - Worst hold slack (ps)
      - Standard cells and macros
@@ -260,6 +280,7 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - Router DRC violations
      - Equivalence
    * - ``sng_ingress_parser``
+     - earlier
      - 424.8
      - 9.7
      - 9,176 and 4
@@ -267,6 +288,7 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 0
      - proved
    * - ``sng_ab_tracker``
+     - earlier
      - 23.1
      - 12.3
      - 135,656 and 0
@@ -274,20 +296,23 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 0
      - proved
    * - ``sng_frame_ctl``
+     - earlier
      - 674.7
      - 22.9
      - 20,598 and 0
      - 0 of 19,783
      - 0
      - proved
-   * - ``sng_fanout``
-     - -535.3
-     - 7.2
-     - 97,968 and 40
-     - 0 of 78,816
-     - 0
-     - proved
+   * - ``sng_symbol_lookup``
+     - final
+     - not reported
+     - not reported
+     - not reported and 48
+     - not reported
+     - 7,040
+     - not run
    * - ``sng_xbar`` at the layout size
+     - earlier, unchanged
      - 957.5
      - 3.3
      - 65,008 and 40
@@ -295,13 +320,15 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 0
      - proved
    * - ``sng_accum_bank``
-     - 740.4
-     - 9.2
-     - 24,669 and 20
-     - 0 of 22,402
+     - final
+     - 412.0
+     - 7.0
+     - 29,540 and 20
+     - 0 of 28,309
      - 0
      - proved
    * - ``sng_resolver``
+     - earlier
      - 268.9
      - 8.0
      - 180,969 and 40
@@ -309,6 +336,7 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 0
      - proved
    * - ``sng_nav_pub``
+     - earlier, unchanged
      - 378.2
      - 16.2
      - 18,331 and 0
@@ -316,55 +344,47 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 0
      - proved
    * - ``sng_regs``
-     - 879.4
-     - 12.1
-     - 35,356 and 0
-     - 0 of 37,328
+     - final
+     - 856.5
+     - 15.2
+     - 36,198 and 0
+     - 0 of 38,158
      - 0
      - proved
 
 The slacks are the worst over both corners. The cell counts include the tap cells, the port buffers and the hold
 buffers and leave out the fill cells. Every unit was laid out with the port delays on the unit's own tree.
 
-The accumulator bank and the register block were laid out from the RTL before the scrub pass formats, because
-their current RTL is halfway through that change and does not build. The full design was synthesized from the
-same earlier RTL, with the current RAM wrappers. The symbol lookup and the leg state were laid out on their current
-RTL, which is still being changed. The scrubber was only synthesized, from the earlier RTL
-(``make synth-unit``: 98.8 ps, 40,794 cells).
+The parser, the A/B tracker, the frame controller and the resolver were laid out on earlier RTL. Since then the
+parser and the resolver queue their records and triggers in the shared FIFO, and the venue pipe and the frame
+controller take parameters for the proofs, so their figures must be measured again on the final RTL. The crossbar
+and the NAV publisher were laid out on earlier RTL, but their source files and the packages they read are the same
+in the final release.
 
-Hold is met in the crossbar and the fan-out engine now that the ports follow the unit's own tree at each corner.
-The crossbar has 65,008 standard cells where it had 83,545 with the virtual clock, and the fan-out engine 97,968
-where it had 124,184. The A/B tracker missed setup by 80.0 ps with the virtual clock, on a path from a lane input
-through the venue pipe to the frame controller link (``lane_in_data`` to ``frames.frames``), because such a path
-lost the spread of 112 ps between the early and the late latency. It meets by 23.1 ps now.
+The fan-out engine and the scrubber were being laid out on the final RTL when these figures were recorded.
 
-The fan-out engine misses setup by 535.3 ps inside the unit, from the row select of a membership list
-(``u_list.g_macro.row_q``) to a multiplier. Its clock tree spans 483 ps to 932 ps of latency, and the launching
-register sits at the late end. In its first run of the same RTL, with only the minimum input delays on the
-register's pin and port pins on every second track, it met setup by 196.9 ps and hold by 5.5 ps with 102,754
-standard cells. A third run with pins on every second track missed by 339.7 ps (hold 6.0 ps) with the same
-skew, so the pin spacing is not the cause. The cause was not found.
+The symbol lookup does not route on the final RTL, although its single table copy needs only 48
+``fakeregfile_128x64`` tiles. The router finished with 7,040 violations, 5,534 of them on M4 at the pin edges of
+the tiles, and the final report stopped on 718 places where wires of different nets touch, so no timing was
+reported and no equivalence check was run. On earlier RTL, with 96 tiles, it left 9,917 violations. Built from
+64-word tiles, the table would take 96 macros.
 
-The symbol lookup does not route. The router left 9,917 violations (corner spacing on M4 at the pin edges of
-its 96 ``fakeregfile_128x64`` tiles), and the final report stopped because wires of different nets touch. The
-leg state, with 60 of the same tiles, still had 4,356 violations at the router's eleventh iteration when its
-layout was stopped for time.
+The leg state was being laid out on the final RTL when these figures were recorded. On earlier RTL, with 60 ``fakeregfile_128x64`` tiles, it still had 4,356 violations at the router's eleventh iteration when its layout was stopped for time.
 
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
-tiles it did not route in three runs (best: 820 router violations, nearly all on M4 at the macros' pin edges).
+tiles it did not route in three runs on earlier RTL (best: 820 router violations, nearly all on M4 at the macros'
+pin edges).
 
-The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank, the NAV publisher
-and the register block let an x of the reference take any value, because the reference findings name an x
-constant there (and in the crossbar an x index). The references of the other units hold no x.
+The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank, the NAV publisher and the register block let an x of the reference take any value, because the reference findings name an x constant there (and in the crossbar an x index). The references of the other units hold no x.
 
-``make gate-reset`` passes on the full netlist: every control output is known at the end of reset, and the lanes
-open 2,560 cycles after it. ``make gate-top`` ran for 51 minutes on the same netlist and was then stopped. The
-simulator took 11 minutes to bind the bench's drivers to the ports, and in the 40 minutes after the test began
-(cycle 10) the bench printed nothing more, so it had not seen the end of the init sweep. Its result is not known.
+``make gate-reset`` passes on the full netlist of the final RTL: every control output is known at the end of reset,
+and the lanes open 2,560 cycles after it. ``make gate-top`` was not run on this netlist. On the netlist of the
+earlier RTL it ran for 51 minutes and was then stopped. The simulator took 11 minutes to bind the bench's drivers to
+the ports, and in the 40 minutes after the test began (cycle 10) the bench printed nothing more, so it had not seen
+the end of the init sweep. Its result is not known.
 
 What was not run
 ----------------
 
 ``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved
-with ``make eq-unit``. The scrubber was not laid out, and the leg state's layout did not finish. The full design and the units whose RTL changes (leg state,
-scrubber, bank, fan-out, symbol lookup and register block) must be run again on their final RTL.
+with ``make eq-unit``. The parser, the A/B tracker, the frame controller and the resolver were not laid out again on the final RTL.
