@@ -17,6 +17,10 @@ Missed targets and checks not run
   RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
 - The parser, the A/B tracker, the frame controller and the resolver were laid out on earlier RTL, which has
   changed since (``make pnr-unit``). Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
+- The scrubber misses setup in layout by 11,169.8 ps (``make pnr-unit``, final RTL), from the host port
+  ``host.req[9]`` to the write data of a membership list tile. The address and write data of each list reach its
+  128 ``fakeram_256x64`` tiles in one cycle across most of the die. The RTL needs a registered fan-out tree to the
+  tiles. Synthesis estimated 23.7 ps of slack and did not see the wire length.
 - The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
   multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
   hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.
