@@ -369,7 +369,15 @@ controller take parameters for the proofs, so their figures must be measured aga
 and the NAV publisher were laid out on earlier RTL, but their source files and the packages they read are the same
 in the final release.
 
-The scrubber routes clean but misses setup by 11,169.8 ps at the slow corner. Its two membership lists of 32,768 entries take 256 ``fakeram_256x64`` tiles (128 for each weight set), and the address and write data of a list reach all 128 tiles of the list in the cycle they leave their register or port. The tiles spread over a core of 829,639 um2, so each such net spans most of the die. The worst path runs from the host port ``host.req[9]`` to the write data of tile 67 of set 0, and the repair left slews of up to 25 ns on these nets. Synthesis did not see the wire length (23.7 ps by its estimate). The fix is in the RTL: the list's address and write data need a registered fan-out tree, one stage for each group of tiles, and the read data a registered merge. No layout setting can make up 11 ns, so the unit was laid out once. The fan-out engine was being laid out on the final RTL when these figures were recorded.
+The scrubber routes clean but misses setup by 11,169.8 ps at the slow corner. Its two membership lists of 32,768
+entries take 256 ``fakeram_256x64`` tiles (128 for each weight set), and the address and write data of a list reach
+all 128 tiles of the list in the cycle they leave their register or port. The tiles spread over a core of 829,639
+um2, so each such net spans most of the die. The worst path runs from the host port ``host.req[9]`` to the write
+data of tile 67 of set 0, and the repair left slews of up to 25 ns on these nets. Synthesis did not see the wire
+length (23.7 ps by its estimate). The fix is in the RTL: the list's address and write data need a registered fan-out
+tree, one stage for each group of tiles, and the read data a registered merge. No layout setting can make up 11 ns,
+so the unit was laid out once. The fan-out engine was being laid out on the final RTL when these figures were
+recorded.
 
 The symbol lookup does not route on the final RTL, although its single table copy needs only 48
 ``fakeregfile_128x64`` tiles. The router finished with 7,040 violations, 5,534 of them on M4 at the pin edges of
@@ -377,13 +385,17 @@ the tiles, and the final report stopped on 718 places where wires of different n
 reported and no equivalence check was run. On earlier RTL, with 96 tiles, it left 9,917 violations. Built from
 64-word tiles, the table would take 96 macros.
 
-The leg state was being laid out on the final RTL when these figures were recorded. On earlier RTL, with 60 ``fakeregfile_128x64`` tiles, it still had 4,356 violations at the router's eleventh iteration when its layout was stopped for time.
+The leg state was being laid out on the final RTL when these figures were recorded. On earlier RTL, with 60
+``fakeregfile_128x64`` tiles, it still had 4,356 violations at the router's eleventh iteration when its layout was
+stopped for time.
 
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
 tiles it did not route in three runs on earlier RTL (best: 820 router violations, nearly all on M4 at the macros'
 pin edges).
 
-The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank, the scrubber, the NAV publisher and the register block let an x of the reference take any value, because the reference findings name an x constant there (and in the crossbar an x index). The references of the other units hold no x.
+The equivalence checks of the parser, the crossbar, the frame controller, the accumulator bank, the scrubber, the
+NAV publisher and the register block let an x of the reference take any value, because the reference findings name
+an x constant there (and in the crossbar an x index). The references of the other units hold no x.
 
 ``make gate-reset`` passes on the full netlist of the final RTL: every control output is known at the end of reset,
 and the lanes open 2,560 cycles after it. ``make gate-top`` was not run on this netlist. On the netlist of the
@@ -394,5 +406,7 @@ the end of the init sweep. Its result is not known.
 What was not run
 ----------------
 
-``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved
-with ``make eq-unit``. The parser, the A/B tracker, the frame controller and the resolver were not laid out again on the final RTL, and the symbol lookup has no timing or equivalence result because it does not route. ``make gate-top`` was not run on the final netlist.
+``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved with
+``make eq-unit``. The parser, the A/B tracker, the frame controller and the resolver were not laid out again on the
+final RTL, and the symbol lookup has no timing or equivalence result because it does not route. ``make gate-top``
+was not run on the final netlist.
