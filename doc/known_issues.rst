@@ -21,13 +21,11 @@ Missed targets and checks not run
   ``host.req[9]`` to the write data of a membership list tile. The address and write data of each list reach its
   128 ``fakeram_256x64`` tiles in one cycle across most of the die. The RTL needs a registered fan-out tree to the
   tiles. Synthesis estimated 23.7 ps of slack and did not see the wire length.
-- The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
-  multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
-  hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.
-  A run with the current constraints and pins on every second track missed by 339.7 ps, so the cause is not the
-  pin spacing and was not found.
-- ``make gate-top`` did not finish. On the full netlist the bench had not seen the end of the init sweep after
-  40 minutes of simulation, so the top-level test on the netlist has no result.
+- The fan-out engine meets setup by 273.3 ps in layout on the final RTL (``make pnr-unit``), but three runs of the
+  earlier RTL ranged from 196.9 ps of slack to a miss of 535.3 ps, with up to 449 ps of skew in the clock tree. The
+  cause of the spread was not found, so another layout of the unit may miss again.
+- ``make gate-top`` was not run on the netlist of the final RTL. On the earlier netlist the bench had not seen the end
+  of the init sweep after 40 minutes of simulation, so the top-level test on the netlist has no result.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).

@@ -311,6 +311,14 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - not reported
      - 7,040
      - not run
+   * - ``sng_fanout``
+     - final
+     - 273.3
+     - 6.9
+     - 96,239 and 40
+     - 0 of 78,575
+     - 0
+     - running
    * - ``sng_xbar`` at the layout size
      - earlier, unchanged
      - 957.5
@@ -369,6 +377,13 @@ controller take parameters for the proofs, so their figures must be measured aga
 and the NAV publisher were laid out on earlier RTL, but their source files and the packages they read are the same
 in the final release.
 
+Hold is met in the crossbar and the fan-out engine now that the ports follow the unit's own tree at each corner.
+On the earlier RTL the crossbar had 65,008 standard cells where it had 83,545 with the virtual clock, and the
+fan-out engine 97,968 where it had 124,184. The A/B tracker missed setup by 80.0 ps with the virtual clock, on a
+path from a lane input through the venue pipe to the frame controller link (``lane_in_data`` to ``frames.frames``),
+because such a path lost the spread of 112 ps between the early and the late latency. It met by 23.1 ps with the
+port delays on its own tree.
+
 The scrubber routes clean but misses setup by 11,169.8 ps at the slow corner. Its two membership lists of 32,768
 entries take 256 ``fakeram_256x64`` tiles (128 for each weight set), and the address and write data of a list reach
 all 128 tiles of the list in the cycle they leave their register or port. The tiles spread over a core of 829,639
@@ -376,8 +391,13 @@ um2, so each such net spans most of the die. The worst path runs from the host p
 data of tile 67 of set 0, and the repair left slews of up to 25 ns on these nets. Synthesis did not see the wire
 length (23.7 ps by its estimate). The fix is in the RTL: the list's address and write data need a registered fan-out
 tree, one stage for each group of tiles, and the read data a registered merge. No layout setting can make up 11 ns,
-so the unit was laid out once. The fan-out engine was being laid out on the final RTL when these figures were
-recorded.
+so the unit was laid out once.
+
+The fan-out engine meets setup by 273.3 ps and hold by 6.9 ps on the final RTL, with 96,239 standard cells. Its
+worst path is the final add of a 32x33 multiplier (``u_mul_bid.lower_q`` to ``p``). On the earlier RTL it missed
+setup by 535.3 ps in one run, from the row select of a membership list (``u_list.g_macro.row_q``) to a multiplier,
+with 449 ps of skew in its clock tree and the launching register at the late end. Two other runs of that RTL met
+setup by 196.9 ps or missed by 339.7 ps, and the cause of the spread was not found.
 
 The symbol lookup does not route on the final RTL, although its single table copy needs only 48
 ``fakeregfile_128x64`` tiles. The router finished with 7,040 violations, 5,534 of them on M4 at the pin edges of
@@ -398,10 +418,11 @@ NAV publisher and the register block let an x of the reference take any value, b
 an x constant there (and in the crossbar an x index). The references of the other units hold no x.
 
 ``make gate-reset`` passes on the full netlist of the final RTL: every control output is known at the end of reset,
-and the lanes open 2,560 cycles after it. ``make gate-top`` was not run on this netlist. On the netlist of the
-earlier RTL it ran for 51 minutes and was then stopped. The simulator took 11 minutes to bind the bench's drivers to
-the ports, and in the 40 minutes after the test began (cycle 10) the bench printed nothing more, so it had not seen
-the end of the init sweep. Its result is not known.
+and the lanes open 2,560 cycles after it. ``make gate-reset GATE_UNIT=sng_fanout`` passes on the fan-out engine's
+netlist of the final RTL, where ``init_done`` rises 1 cycle after reset. ``make gate-top`` was not run on this
+netlist. On the netlist of the earlier RTL it ran for 51 minutes and was then stopped. The simulator took 11 minutes
+to bind the bench's drivers to the ports, and in the 40 minutes after the test began (cycle 10) the bench printed
+nothing more, so it had not seen the end of the init sweep. Its result is not known.
 
 What was not run
 ----------------
