@@ -318,7 +318,7 @@ Layout of each unit, by ``make pnr-unit`` and ``make eq-unit``:
      - 96,239 and 40
      - 0 of 78,575
      - 0
-     - running
+     - proved
    * - ``sng_xbar`` at the layout size
      - earlier, unchanged
      - 957.5
