@@ -5,9 +5,10 @@ Sunangelo-INAV is synthesized at the slow corner of ASAP7 and laid out in the st
 (3,125 ps). The whole design is far past 40,000 cells, so it is laid out unit by unit, every unit from the same
 settings (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The A/B tracker and the resolver are
 laid out whole, although each is past 100,000 cells, because the layout takes either in under half an hour on
-three cores. The crossbar is laid out at a reduced size (see Layout). A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast
-(BC) corner, and the equivalence checker proves the routed netlist equal to the unit's RTL. The tools behind each
-step are listed in ``tools/README.rst``.
+three cores. The crossbar is laid out at a reduced size (see Layout). A unit passes when every net is routed, the
+router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast (BC) corner,
+and the equivalence checker proves the routed netlist equal to the unit's RTL. The tools behind each step are
+listed in ``tools/README.rst``.
 
 Constraints
 -----------
@@ -222,6 +223,12 @@ earlier RTL that has changed since, or from earlier RTL whose source is unchange
      - 11,508
      - 14,829
      - ``u_lookup.u_update.cur_way_q`` to ``u_lookup.u_update.cur_bucket_q[9]``
+   * - ``sng_leg_state``
+     - final
+     - 4.2
+     - 34,403
+     - 49,036
+     - ``ctl.slot_state[1]`` to ``scrub.req_ready``
    * - ``sng_fanout``
      - final
      - 3.5
