@@ -395,16 +395,15 @@ The scrubber routes clean but misses setup by 11,169.8 ps at the slow corner. It
 entries take 256 ``fakeram_256x64`` tiles (128 for each weight set), and the address and write data of a list reach
 all 128 tiles of the list in the cycle they leave their register or port. The tiles spread over a core of 829,639
 um2, so each such net spans most of the die. The worst path runs from the host port ``host.req[9]`` to the write
-data of tile 67 of set 0, and the repair left slews of up to 25 ns on these nets. Synthesis did not see the wire
-length (23.7 ps by its estimate). The fix is in the RTL: the list's address and write data need a registered fan-out
-tree, one stage for each group of tiles, and the read data a registered merge. No layout setting can make up 11 ns,
-so the unit was laid out once.
+data of tile 67 of set 0, and the layout ends with slews of up to 25 ns. Synthesis did not see the wire length (23.7
+ps by its estimate). A registered fan-out tree for the list's address and write data, and a registered merge of its
+read data, are needed in the RTL. No layout setting can make up 11 ns, so the unit was laid out once.
 
 The fan-out engine meets setup by 273.3 ps and hold by 6.9 ps on the final RTL, with 96,239 standard cells. Its
 worst path is the final add of a 32x33 multiplier (``u_mul_bid.lower_q`` to ``p``). On the earlier RTL it missed
 setup by 535.3 ps in one run, from the row select of a membership list (``u_list.g_macro.row_q``) to a multiplier,
-with 449 ps of skew in its clock tree and the launching register at the late end. Two other runs of that RTL met
-setup by 196.9 ps or missed by 339.7 ps, and the cause of the spread was not found.
+with 449 ps of skew in its clock tree and the launching register at the late end. Two other runs of that RTL, with
+other port settings, met setup by 196.9 ps or missed by 339.7 ps, and the cause of the spread was not found.
 
 The symbol lookup does not route on the final RTL, although its single table copy needs only 48
 ``fakeregfile_128x64`` tiles. The router finished with 7,040 violations, 5,534 of them on M4 at the pin edges of
