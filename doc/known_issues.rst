@@ -33,8 +33,9 @@ Missed targets and checks not run
   ``fakeregfile_128x64`` tiles the router left 7,040 violations, 5,534 of them on M4 at the tiles' pin edges, and
   the final report stopped on 718 places where wires of different nets touch. No timing or equivalence result
   exists for it. On earlier RTL, with 96 tiles, it left 9,917 violations.
-- The leg state has no finished layout. On earlier RTL, with 60 ``fakeregfile_128x64`` tiles, it still had 4,356
-  router violations at the router's eleventh iteration when its layout was stopped for time.
+- The leg state has no finished layout (``make pnr-unit``, final RTL). With 60 ``fakeregfile_128x64`` tiles the
+  router still had 3,927 violations after its eleventh iteration, most of them on M4 against fixed shapes, when the
+  layout was stopped for time. It has no timing or equivalence result.
 - Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
   from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
   quiet points, where every enabled basket is re-armed and then fired once from its ETF.

@@ -411,9 +411,10 @@ the tiles, and the final report stopped on 718 places where wires of different n
 reported and no equivalence check was run. On earlier RTL, with 96 tiles, it left 9,917 violations. Built from
 64-word tiles, the table would take 96 macros.
 
-The leg state was being laid out on the final RTL when these figures were recorded. On earlier RTL, with 60
-``fakeregfile_128x64`` tiles, it still had 4,356 violations at the router's eleventh iteration when its layout was
-stopped for time.
+The leg state has no finished layout on the final RTL. Like the symbol lookup, it uses ``fakeregfile_128x64`` tiles
+(60 of them). The router still had 3,927 violations after its eleventh iteration, most of them spacing to fixed
+shapes on M4, when the layout was stopped for time, so it has no timing or equivalence result. On earlier RTL it had
+4,356 violations at the same point.
 
 The accumulator bank routes clean with its rows in 20 ``fakeregfile_64x64`` tiles. With 10 ``fakeregfile_128x64``
 tiles it did not route in three runs on earlier RTL (best: 820 router violations, nearly all on M4 at the macros'
@@ -435,5 +436,5 @@ What was not run
 
 ``make pnr`` was not run as one target. Its units were laid out one at a time with ``make pnr-unit`` and proved with
 ``make eq-unit``. The parser, the A/B tracker, the frame controller and the resolver were not laid out again on the
-final RTL, and the symbol lookup has no timing or equivalence result because it does not route. ``make gate-top``
-was not run on the final netlist.
+final RTL, the symbol lookup has no timing or equivalence result because it does not route, and the leg state's
+layout was stopped in the router. ``make gate-top`` was not run on the final netlist.
