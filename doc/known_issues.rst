@@ -13,26 +13,29 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The full design meets 3,125 ps in synthesis with 1.3 ps to spare by the layout estimate (``make synth``), on
-  the RTL before the scrub pass formats, whose current version does not build. The margin of the whole design in
-  layout is not known, because the design is laid out unit by unit.
-- The accumulator bank and the register block were laid out on the RTL before the scrub pass formats, and the
-  leg state and the symbol lookup on RTL that is still being changed (``make pnr-unit``). The scrubber was only
-  synthesized. Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
-- The fan-out engine misses setup in layout by 535.3 ps inside the unit, from a membership list's row select to a
-  multiplier, with 449 ps of skew in its clock tree (``make pnr-unit``). Its best run met setup by 196.9 ps and
-  hold by 5.5 ps, with only the minimum input delays on the register's pin and port pins on every second track.
-  A run with the current constraints and pins on every second track missed by 339.7 ps, so the cause is not the
-  pin spacing and was not found.
-- ``make gate-top`` did not finish. On the full netlist the bench had not seen the end of the init sweep after
-  40 minutes of simulation, so the top-level test on the netlist has no result.
+- The full design meets 3,125 ps in synthesis with 14.0 ps to spare by the layout estimate (``make synth``, final
+  RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
+- The parser, the A/B tracker, the frame controller and the resolver were laid out on earlier RTL, which has
+  changed since (``make pnr-unit``). Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
+- The scrubber misses setup in layout by 11,169.8 ps (``make pnr-unit``, final RTL), from the host port
+  ``host.req[9]`` to the write data of a membership list tile. The address and write data of each list reach its
+  128 ``fakeram_256x64`` tiles in one cycle across most of the die. The RTL needs a registered fan-out tree to the
+  tiles. Synthesis estimated 23.7 ps of slack and did not see the wire length.
+- The fan-out engine meets setup by 273.3 ps in layout on the final RTL (``make pnr-unit``), but three runs of the
+  earlier RTL ranged from 196.9 ps of slack to a miss of 535.3 ps, with up to 449 ps of skew in the clock tree. The
+  cause of the spread was not found, so another layout of the unit may miss again.
+- ``make gate-top`` was not run on the netlist of the final RTL. On the earlier netlist the bench had not seen the end
+  of the init sweep after 40 minutes of simulation, so the top-level test on the netlist has no result.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
-- The symbol lookup does not route (one run, ``make pnr-unit``): the router left 9,917 violations, corner
-  spacing on M4 at the pin edges of its 96 ``fakeregfile_128x64`` tiles, and the final report stopped on shorts.
-  Built from 64-word tiles, the lookup would take 192 macros. The leg state, with 60 of the same tiles, still had
-  4,356 violations at the router's eleventh iteration when its layout was stopped for time.
+- The symbol lookup does not route on the final RTL (``make pnr-unit``). With one table copy in 48
+  ``fakeregfile_128x64`` tiles the router left 7,040 violations, 5,534 of them on M4 at the tiles' pin edges, and
+  the final report stopped on 718 places where wires of different nets touch. No timing or equivalence result
+  exists for it. On earlier RTL, with 96 tiles, it left 9,917 violations.
+- The leg state has no finished layout (``make pnr-unit``, final RTL). With 60 ``fakeregfile_128x64`` tiles the
+  router still had 3,927 violations after its eleventh iteration, most of them on M4 against fixed shapes, when the
+  layout was stopped for time. It has no timing or equivalence result.
 - Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
   from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
   quiet points, where every enabled basket is re-armed and then fired once from its ETF.
