@@ -54,16 +54,12 @@ Cover points not hit
 --------------------
 
 ``make coverage`` reports each point below as a known miss. In the last full run (default seed, every CI bench under
-Verilator) 251 of 271 points were hit.
+Verilator) 257 of 273 points were hit.
 
-- ``cover::cg_bank_merge.x_bank_merge.bank1_x_two_rows``, ``cover::cg_bank_merge.x_bank_merge.bank2_x_two_rows``,
-  ``cover::cg_bank_merge.x_bank_merge.bank6_x_two_rows`` and ``cover::cg_bank_merge.x_bank_merge.bank7_x_two_rows``:
-  a merge with two rows in flight needs three updates of one basket on consecutive cycles. The bank bench runs bank 3
-  only, and the top-level traffic does this on banks 0, 4 and 5 only.
-- ``cover::cg_twin_verdict.x_kind_copy_status.halt_x_copy_a_x_kill`` and
-  ``cover::cg_twin_verdict.x_kind_copy_status.halt_x_copy_b_x_kill``: no test sends a halt record in a frame whose
-  kill verdict the tracker already holds when the record reaches the head of its lane.
-- ``cover::cg_twin_verdict.x_kind_copy_status.resume_x_copy_b_x_kill``: the same for a resume record on copy B.
+- ``cover::cg_bank_merge.x_bank_merge.bank1_x_two_rows``, ``cover::cg_bank_merge.x_bank_merge.bank6_x_two_rows`` and
+  ``cover::cg_bank_merge.x_bank_merge.bank7_x_two_rows``: a merge with two rows in flight needs three updates of one
+  basket on consecutive cycles. The bank bench runs bank 3 only, and the top-level traffic does this on banks 0, 2, 4
+  and 5 only.
 - ``cover::cg_verdict_reason.cp_reason.length``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_length`` and
   ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_length``: the tracker and top-level benches kill frames only by
   FCS, truncation and UDP checksum faults. The parser bench raises the length kill but has no tracker.
