@@ -17,12 +17,11 @@ module sng_ram_1r1w #(
 `ifdef SYNTHESIS
   localparam int unsigned MACRO_THRESHOLD_BITS = 4096;
 
-  // Build arrays of up to 128 words from 64-deep tiles. The pins of the 128-deep tile sit too close to its
-  // power straps for the router, and deeper arrays keep it only to hold down their macro count and read mux.
-  localparam bit SHALLOW_TILE = DEPTH <= 128;
-  localparam int unsigned TILE_DEPTH = SHALLOW_TILE ? 64 : 128;
+  // Build every array from 64-deep tiles. The pins of the 128-deep tile sit too close to its power straps for the
+  // router, which left violations at them in the accumulator bank, the symbol lookup and the leg state.
+  localparam int unsigned TILE_DEPTH = 64;
   localparam int unsigned TILE_WIDTH = 64;
-  localparam int unsigned TILE_ADDR_W = SHALLOW_TILE ? 6 : 7;
+  localparam int unsigned TILE_ADDR_W = 6;
   localparam int unsigned TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_THRESHOLD_BITS;
@@ -65,31 +64,17 @@ module sng_ram_1r1w #(
 
     for (genvar row = 0; row < TILE_ROWS; row++) begin : g_row
       for (genvar col = 0; col < TILE_COLS; col++) begin : g_col
-        if (SHALLOW_TILE) begin : g_shallow
-          fakeregfile_64x64 u_tile (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (rd_en && (rd_row == ROW_SEL_W'(row))),
-              .raddr_in (rd_addr_wide[TILE_ADDR_W-1:0]),
-              .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (wr_en && (wr_row == ROW_SEL_W'(row))),
-              .waddr_in (wr_addr_wide[TILE_ADDR_W-1:0]),
-              .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end else begin : g_deep
-          fakeregfile_128x64 u_tile (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (rd_en && (rd_row == ROW_SEL_W'(row))),
-              .raddr_in (rd_addr_wide[TILE_ADDR_W-1:0]),
-              .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (wr_en && (wr_row == ROW_SEL_W'(row))),
-              .waddr_in (wr_addr_wide[TILE_ADDR_W-1:0]),
-              .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end
+        fakeregfile_64x64 u_tile (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (rd_en && (rd_row == ROW_SEL_W'(row))),
+            .raddr_in (rd_addr_wide[TILE_ADDR_W-1:0]),
+            .rdata_out(tile_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+            .wen_in   (wr_en && (wr_row == ROW_SEL_W'(row))),
+            .waddr_in (wr_addr_wide[TILE_ADDR_W-1:0]),
+            .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}})
+        );
       end
     end
 

@@ -3,7 +3,7 @@
 SNG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= sng_ingress_parser
 SNG_SHELL = $(wildcard $(SNG_ROOT)/syn/units/$(UNIT)_flat.sv)
-SNG_MACROS = fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
+SNG_MACROS = fakeram7_256x256 fakeram_256x64 fakeregfile_64x64
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(if $(SNG_SHELL),$(UNIT)_flat,$(UNIT))
