@@ -13,7 +13,7 @@ EQ_DIR := $(BUILD)/eq
 SYNTH_CELL_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,\
   INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
-SYNTH_MACROS = fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
+SYNTH_MACROS = fakeram7_256x256 fakeram_256x64 fakeregfile_64x64
 SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 SYNTH_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(foreach macro,$(SYNTH_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
