@@ -1,7 +1,7 @@
 # Sunangelo-INAV reference model
 
 from .records import Record, QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, FLAG_HALTED
-from .parser import FrameCheck, FrameOutcome, LaneFilter
+from .parser import FrameCheck, FrameOutcome, LaneFilter, LaneTiming
 from .hashes import bucket_hash, slice_hash
 from .state import Entry, LegConfig, Leg, BasketConfig, Basket, Tables
 from .inav import InavModel, Trigger
@@ -10,7 +10,7 @@ from .scrub import ScrubEntry, ScrubTables, in_order, pass_bound, recompute, sor
 
 __all__ = [
     "Record", "QUOTE", "TRADE", "HALT", "RESUME", "SNAPSHOT", "HEARTBEAT", "FLAG_HALTED",
-    "FrameCheck", "FrameOutcome", "LaneFilter", "bucket_hash", "slice_hash",
+    "FrameCheck", "FrameOutcome", "LaneFilter", "LaneTiming", "bucket_hash", "slice_hash",
     "Entry", "LegConfig", "Leg", "BasketConfig", "Basket", "Tables",
     "InavModel", "Trigger", "OutputChecker",
     "ScrubEntry", "ScrubTables", "in_order", "pass_bound", "recompute", "sorted_entries",

@@ -114,8 +114,8 @@ class InavModel:
         self.log = []
 
     # Frames at the lanes
-    def frame(self, lane: int, data: bytes, mac_error: bool = False) -> Frame:
-        outcome = self.check[lane].classify(data, mac_error)
+    def frame(self, lane: int, data: bytes, mac_error: bool = False, timing=None) -> Frame:
+        outcome = self.check[lane].classify(data, mac_error, timing)
         for name, count in outcome.events.items():
             self.counters.add(("parse", lane, name), count)
         number = None

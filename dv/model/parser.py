@@ -10,9 +10,11 @@ VLAN_TAG = 4
 FCS_BYTES = 4
 MIN_FRAME = 64
 BEAT_BYTES = 16
+LANE_QUEUE_RECORDS = 64
 ETHERTYPE_IPV4 = 0x0800
 ETHERTYPE_VLAN = 0x8100
 PROTO_UDP = 17
+EARLY_KILLS = ("KILL_MAXLEN", "KILL_OVERFLOW", "KILL_TIMEOUT")
 
 
 @dataclass
@@ -22,6 +24,15 @@ class LaneFilter:
     vlan_id: int = 0
     udp_port: int = 0
     max_frame_bytes: int = 1522
+    frame_timeout: int = 1024
+
+
+@dataclass
+class LaneTiming:
+    """How one frame meets its lane: idle cycles after some of its beats, and the record from which the lane head
+    stays blocked for the rest of the frame, the lane record queue being empty when the frame starts."""
+    pauses: dict = field(default_factory=dict)    # beat index -> idle cycles after that beat
+    blocked_from: int | None = None
 
 
 @dataclass
@@ -57,8 +68,8 @@ class FrameCheck:
     def __init__(self, lane_filter: LaneFilter):
         self.filter = lane_filter
 
-    def classify(self, frame: bytes, mac_error: bool) -> FrameOutcome:
-        outcome = self._classify(frame, mac_error)
+    def classify(self, frame: bytes, mac_error: bool, timing: LaneTiming | None = None) -> FrameOutcome:
+        outcome = self._classify(frame, mac_error, timing or LaneTiming())
         outcome.events.setdefault("FRAME", 0)
         outcome.events["FRAME"] += 1
         if outcome.pushed:
@@ -68,16 +79,23 @@ class FrameCheck:
     def _drop(self, reason):
         return FrameOutcome("drop", reason, events={reason: 1})
 
-    def _classify(self, frame: bytes, mac_error: bool) -> FrameOutcome:
+    def _classify(self, frame: bytes, mac_error: bool, timing: LaneTiming) -> FrameOutcome:
         size = len(frame)
         if size < MIN_FRAME:
             return self._drop("DROP_RUNT")
 
-        # Collect every fault with the byte that reveals it and its rank on a shared beat
+        # Collect every fault with the beat that reveals it and its rank on a shared beat
         faults = []
 
         def fault(offset, rank, reason):
             faults.append((offset // BEAT_BYTES, rank, reason))
+
+        # The timer expires inside the pause, after every check of the beat before it
+        last_beat = (size - 1) // BEAT_BYTES
+        timeout = self.filter.frame_timeout
+        stalled = [beat for beat, cycles in timing.pauses.items() if timeout and cycles >= timeout and beat < last_beat]
+        if stalled:
+            fault(min(stalled) * BEAT_BYTES, 10, "KILL_TIMEOUT")
 
         if not self.filter.enable:
             fault(0, 1, "DROP_FILTER")
@@ -93,7 +111,7 @@ class FrameCheck:
         if ethertype != ETHERTYPE_IPV4:
             fault(l2 - 1, 2, "DROP_TYPE")
         if size < l2 + 28:
-            return self._first(faults) or self._drop("KILL_TRUNC")
+            return self._early(faults) or self._drop("KILL_TRUNC")
 
         # The header may carry options, 20 to 60 bytes in all
         version_ihl = frame[l2]
@@ -102,7 +120,7 @@ class FrameCheck:
             fault(l2, 3, "DROP_IP_HEADER")
             header_bytes = 20
         if size < l2 + header_bytes + 8:
-            return self._first(faults) or self._drop("KILL_TRUNC")
+            return self._early(faults) or self._drop("KILL_TRUNC")
         ip = frame[l2:l2 + header_bytes]
         _, _, total_length, _, frag, _, proto, _ = struct.unpack(">BBHHHBBH", ip[:12])
         if ones_complement_sum(ip) != 0xFFFF:
@@ -122,9 +140,8 @@ class FrameCheck:
             fault(udp + 5, 7, "DROP_EMPTY")
         if size > self.filter.max_frame_bytes:
             fault(self.filter.max_frame_bytes, 8, "KILL_MAXLEN")
-        early = self._first(faults)
-        if early and early.reason != "KILL_MAXLEN":
-            return early
+        if faults and min(faults)[2] not in EARLY_KILLS:
+            return self._early(faults)
 
         # Records leave once their last price byte has arrived
         payload = udp + 8
@@ -133,24 +150,23 @@ class FrameCheck:
         for index in range(count):
             start = payload + index * RECORD_BYTES
             records.append(Record.unpack(frame[start:start + RECORD_BYTES].ljust(RECORD_BYTES, b"\x00")))
+        arrived = [(payload + i * RECORD_BYTES + LAST_PRICE_BYTE) // BEAT_BYTES for i in range(count)
+                   if payload + i * RECORD_BYTES + LAST_PRICE_BYTE < size]
 
-        def pushed_before(end):
-            return sum(1 for i in range(count) if payload + i * RECORD_BYTES + LAST_PRICE_BYTE < end)
-
-        # No record is queued from the beat on which the frame passes its limit
-        def pushed_before_beat(end):
-            return sum(1 for i in range(count)
-                       if (payload + i * RECORD_BYTES + LAST_PRICE_BYTE) // BEAT_BYTES < end // BEAT_BYTES)
-
+        # Behind a blocked head the queue fills, and the record that finds it full kills the frame
+        if timing.blocked_from is not None:
+            full_at = timing.blocked_from + LANE_QUEUE_RECORDS
+            if full_at < len(arrived):
+                fault(arrived[full_at] * BEAT_BYTES, 9, "KILL_OVERFLOW")
+        early = self._early(faults, records, arrived)
         if early:
-            return self._kill("KILL_MAXLEN", records, pushed_before_beat(self.filter.max_frame_bytes))
+            return early
 
         # Checks at the last beat, in the listed order
         datagram_end = l2 + total_length
         data_end = size - FCS_BYTES
-        arrived = pushed_before(size)
         if datagram_end > data_end:
-            return self._kill("KILL_TRUNC", records, arrived)
+            return self._kill("KILL_TRUNC", records, len(arrived))
         # Bytes past the datagram are Ethernet padding and are ignored
         if mac_error:
             return self._kill("KILL_FCS", records, count)
@@ -158,13 +174,20 @@ class FrameCheck:
             return self._kill("KILL_UDP_CSUM", records, count)
         return FrameOutcome("commit", "COMMIT", records, count, {})
 
-    def _first(self, faults):
+    def _early(self, faults, records=(), arrived=()):
+        """Outcome of the first fault found before the last beat, or None without one."""
         if not faults:
             return None
-        _, _, reason = min(faults)
-        if reason == "KILL_MAXLEN":
-            return FrameOutcome("kill", reason)
-        return self._drop(reason)
+        beat, _, reason = min(faults)
+        if reason not in EARLY_KILLS:
+            return self._drop(reason)
+
+        # The timer fires after its beat was taken, the other kills stop the queueing on their own beat
+        if reason == "KILL_TIMEOUT":
+            pushed = sum(1 for arrival in arrived if arrival <= beat)
+        else:
+            pushed = sum(1 for arrival in arrived if arrival < beat)
+        return self._kill(reason, list(records), pushed)
 
     @staticmethod
     def _kill(reason, records, pushed):

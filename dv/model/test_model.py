@@ -167,3 +167,52 @@ def test_checker_allows_free_order_between_legs():
     wrong.message(TRIGGER, rise.tag, 7, 0, P + 1)
     wrong.message(COMMIT, rise.tag, 0, 0, 0)
     assert wrong.finish()
+
+
+def test_timeout_kills_after_the_paused_beat():
+    from model import LaneTiming
+    u = Universe(seed=9)
+    pair(u, 0)
+    u.filters[0].frame_timeout = 64
+    model = start(u)
+    records = [u.quote("L", P, P + 100)] + [u.heartbeat(0, 0) for _ in range(3)]
+    data = u.frame(0, records).data
+
+    # Records 0 and 1 end their price fields on beats 4 and 6
+    killed = model.frame(0, data, timing=LaneTiming(pauses={7: 200}))
+    assert (killed.verdict, killed.outcome.reason, killed.outcome.pushed) == ("kill", "KILL_TIMEOUT", 2)
+    short = model.frame(0, data, timing=LaneTiming(pauses={7: 63}))
+    assert short.verdict == "commit"
+    early = model.frame(0, data, timing=LaneTiming(pauses={2: 500}))
+    assert (early.verdict, early.number) == ("drop", None)
+    assert model.counters.bounds(("parse", 0, "KILL_TIMEOUT")) == (2, 2)
+    u.filters[0].frame_timeout = 0
+    assert model.frame(0, data, timing=LaneTiming(pauses={7: 5000})).verdict == "commit"
+
+
+def test_overflow_behind_a_blocked_head():
+    from model import LaneTiming
+    u = Universe(seed=10)
+    pair(u, 0)
+    u.filters[0].max_frame_bytes = 4096
+    model = start(u)
+    records = [u.quote("L", P, P + 100)] + [u.heartbeat(0, 9) for _ in range(70)]
+    data = u.frame(0, records).data
+    killed = model.frame(0, data, timing=LaneTiming(blocked_from=1))
+    assert (killed.verdict, killed.outcome.reason, killed.outcome.pushed) == ("kill", "KILL_OVERFLOW", 65)
+    assert model.counters.bounds(("parse", 0, "RECORD")) == (65, 65)
+    room = model.frame(0, data, timing=LaneTiming(blocked_from=7))
+    assert room.verdict == "commit" and room.outcome.pushed == 71
+
+
+def test_maxlen_stops_queueing_on_its_beat():
+    u = Universe(seed=11)
+    pair(u, 0)
+    u.filters[0].max_frame_bytes = 300
+    model = start(u)
+    records = [u.quote("L", P, P + 100)] + [u.heartbeat(0, 0) for _ in range(9)]
+    killed = model.frame(0, u.frame(0, records).data)
+    assert (killed.verdict, killed.outcome.reason, killed.outcome.pushed) == ("kill", "KILL_MAXLEN", 7)
+    length = u.frame(0, records[:2], FrameFaults(udp_length=8 + 32 * 2 + 4))
+    dropped = model.frame(0, length.data)
+    assert (dropped.verdict, dropped.number, dropped.outcome.events.get("KILL_LENGTH")) == ("drop", None, 1)
