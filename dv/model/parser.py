@@ -90,7 +90,7 @@ class FrameCheck:
         def fault(offset, rank, reason):
             faults.append((offset // BEAT_BYTES, rank, reason))
 
-        # The timer expires inside the pause, after every check of the beat before it
+        # Expire the timer in the pause, after every check of the beat before it
         last_beat = (size - 1) // BEAT_BYTES
         timeout = self.filter.frame_timeout
         stalled = [beat for beat, cycles in timing.pauses.items() if timeout and cycles >= timeout and beat < last_beat]
@@ -153,7 +153,7 @@ class FrameCheck:
         arrived = [(payload + i * RECORD_BYTES + LAST_PRICE_BYTE) // BEAT_BYTES for i in range(count)
                    if payload + i * RECORD_BYTES + LAST_PRICE_BYTE < size]
 
-        # Behind a blocked head the queue fills, and the record that finds it full kills the frame
+        # Fill the queue behind a blocked head, and kill on the record that finds it full
         if timing.blocked_from is not None:
             full_at = timing.blocked_from + LANE_QUEUE_RECORDS
             if full_at < len(arrived):
@@ -182,7 +182,7 @@ class FrameCheck:
         if reason not in EARLY_KILLS:
             return self._drop(reason)
 
-        # The timer fires after its beat was taken, the other kills stop the queueing on their own beat
+        # Queue the records of the beat before a timeout, and none from the beat of any other kill
         if reason == "KILL_TIMEOUT":
             pushed = sum(1 for arrival in arrived if arrival <= beat)
         else:

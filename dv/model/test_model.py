@@ -178,7 +178,7 @@ def test_timeout_kills_after_the_paused_beat():
     records = [u.quote("L", P, P + 100)] + [u.heartbeat(0, 0) for _ in range(3)]
     data = u.frame(0, records).data
 
-    # Records 0 and 1 end their price fields on beats 4 and 6
+    # Pause after beat 7, past the price fields of records 0 and 1 on beats 4 and 6
     killed = model.frame(0, data, timing=LaneTiming(pauses={7: 200}))
     assert (killed.verdict, killed.outcome.reason, killed.outcome.pushed) == ("kill", "KILL_TIMEOUT", 2)
     short = model.frame(0, data, timing=LaneTiming(pauses={7: 63}))
