@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from bankmon import BankMonitor
 from bench import TopTest, bit
-from env import LaneAgent, LaneItem, NavMonitor, Scoreboard, TopEnv, TriggerMonitor
+from env import LaneAgent, LaneItem, NavMonitor, Scoreboard, TopEnv, TriggerMonitor, cycle_now
 from model import BasketConfig, LaneTiming
 from regs import IRQ_FRAME_KILL, counter_address
 from scenario import Universe, SLICES
@@ -321,10 +321,22 @@ class TimeoutKillCopyATest(KillTest):
         # Stall after beat 7, once records 0 and 1 have their price fields in, and send the twin meanwhile
         records = [u.quote("L", P + 100, P + 200)] + [u.heartbeat(self.venue, channel) for _ in range(5)]
         wire = u.frame(self.killed_lane, records)
-        stalled = cocotb.start_soon(self.drive(self.killed_lane, wire, {7: 3 * self.timeout}))
+        frames_before = await self.env.host.read(counter_address("parse", self.killed_lane, "FRAME"))
+        start = cycle_now()
+        stalled = cocotb.start_soon(self.drive(self.killed_lane, wire, {7: 4 * self.timeout}))
         await ClockCycles(self.dut.clk, 30)
         twin = self.item(self.twin_lane, u.frame(self.twin_lane, records))
         await self.send([twin])
+
+        # Check in the pause that the kill released the twin at once, while its count waits for tlast
+        await ClockCycles(self.dut.clk, max(1, start + 8 + 2 * self.timeout - cycle_now()))
+        early = len(self.committed_buys(twin))
+        counts = await self.kill_counts("KILL_TIMEOUT")
+        frames = await self.env.host.read(counter_address("parse", self.killed_lane, "FRAME"))
+        self.say(f"in the pause: twin buys {early}, KILL_TIMEOUT {counts}, FRAME {frames_before} -> {frames}")
+        assert not stalled.done(), "the pause ended before the checks inside it"
+        assert early == 1, "the timeout kill did not release the twin copy before the frame's end"
+        assert counts == [0, 0] and frames == frames_before, "the killed frame counted before its tlast"
         item = await stalled
         await ClockCycles(self.dut.clk, self.settle_cycles)
         frame = item.frame
