@@ -8,7 +8,7 @@ from bankmon import BankMonitor
 from bench import TopTest, bit
 from env import LaneAgent, LaneItem, NavMonitor, Scoreboard, TopEnv, TriggerMonitor, cycle_now
 from model import BasketConfig, LaneTiming
-from regs import IRQ_FRAME_KILL, counter_address
+from regs import COUNTERS, IRQ_FRAME_KILL, counter_address
 from scenario import Universe, SLICES
 from steps import P, Steps, pair
 from wire import FrameFaults
@@ -81,14 +81,26 @@ class KillTest(TopTest, Steps):
         host = self.env.host
         return [await host.read(counter_address("parse", lane, reason)) for lane in self.venue_lanes]
 
-    async def expect_counted(self, reason):
+    async def expect_counted(self, reason, count=1):
         counts = await self.kill_counts(reason)
         self.say(f"{reason} on lanes {self.venue_lanes}: {counts}")
         want = [0, 0]
-        want[self.killed_copy] = 1
+        want[self.killed_copy] = count
         assert counts == want, f"{reason} counts {counts}, expected {want}"
         status = await self.env.host.read("IRQ_STATUS")
         assert status & IRQ_FRAME_KILL, f"IRQ_STATUS {status:#x} has no frame kill"
+
+    async def track_counts(self, lane):
+        host = self.env.host
+        return {name: await host.read(counter_address("track", lane, name)) for name in COUNTERS["track"][3]}
+
+    async def expect_tracked(self, lane, before, **changes):
+        """Sequencer counters of one lane moved by exactly the given amounts since before."""
+        after = await self.track_counts(lane)
+        moved = {name: after[name] - before[name] for name in after}
+        self.say(f"sequencer counters of lane {lane} moved by {moved}")
+        want = {name: changes.get(name, 0) for name in after}
+        assert moved == want, f"sequencer counters of lane {lane} moved by {moved}, expected {want}"
 
     async def clear_kill_irq(self):
         await self.env.host.write("IRQ_STATUS", IRQ_FRAME_KILL)
@@ -177,6 +189,7 @@ class LengthKillCopyATest(KillTest):
         await self.clear_kill_irq()
         records = [u.quote("L", P + 100, P + 200)]
         messages = len(self.env.board.messages)
+        before = {lane: await self.track_counts(lane) for lane in self.venue_lanes}
         wrong_udp = FrameFaults(udp_length=8 + 32 * len(records) + 4)
         items = await self.frame(records, lanes=(self.killed_lane,), faults=wrong_udp)
         assert items[0].frame.number is None, "a length kill must not number the frame"
@@ -193,6 +206,8 @@ class LengthKillCopyATest(KillTest):
 
         twin = await self.frame(records, lanes=(self.twin_lane,))
         await self.expect_twin_wins(twin)
+        await self.expect_tracked(self.killed_lane, before[self.killed_lane])
+        await self.expect_tracked(self.twin_lane, before[self.twin_lane], APPLIED=1)
 
         # Fire from the killed lane, whose next frame takes the number the killed frames left unused
         await self.frame([u.quote("L", P - 300, P - 200)], lanes=self.venue_lanes)
@@ -227,15 +242,31 @@ class MaxLengthKillCopyATest(KillTest):
         # Cross MAX_FRAME on beat 18 of a 366-byte frame, after the price fields of records 0 to 6
         channel = u.instruments["L"].channel
         records = [u.quote("L", P + 100, P + 200)] + [u.heartbeat(self.venue, channel) for _ in range(9)]
+        before = {lane: await self.track_counts(lane) for lane in self.venue_lanes}
         items = await self.frame(records, lanes=(self.killed_lane,))
         frame = items[0].frame
         assert frame.outcome.pushed == 7, f"the model queued {frame.outcome.pushed} records"
         await self.expect_counted("KILL_MAXLEN")
         await self.expect_untouched(frame)
 
-        twin = await self.frame(records[:5], lanes=(self.twin_lane,))
-        twin += await self.frame(records[5:], lanes=(self.twin_lane,))
+        # Split the queued records between applied and killed, as the kill found them in the sequencer
+        after = await self.track_counts(self.killed_lane)
+        moved = {name: after[name] - before[self.killed_lane][name] for name in after}
+        self.say(f"sequencer counters of lane {self.killed_lane} moved by {moved}")
+        assert moved["APPLIED"] + moved["HEARTBEAT"] + moved["KILLED"] == 7 and moved["APPLIED"] <= 1, \
+            f"the seven queued records moved the sequencer counters by {moved}"
+        assert moved["DUPLICATE"] == moved["GAP"] == moved["BAD_CHANNEL"] == moved["BAD_TYPE"] == 0
+
+        # Send the twin copy as a frame of exactly MAX_FRAME bytes, padding included, and the rest
+        padded = u.frame(self.twin_lane, records[:7], FrameFaults(extra=self.max_frame - 270))
+        assert len(padded.data) == self.max_frame
+        twin = [self.item(self.twin_lane, padded)]
+        await self.send(twin)
+        await ClockCycles(self.dut.clk, self.settle_cycles)
+        twin += await self.frame(records[7:], lanes=(self.twin_lane,))
         await self.expect_twin_wins(twin)
+        await self.expect_counted("KILL_MAXLEN")
+        await self.expect_tracked(self.twin_lane, before[self.twin_lane], APPLIED=1, HEARTBEAT=9)
         await self.set_register("MAX_FRAME", DEFAULT_MAX_FRAME, "max_frame_bytes")
         await self.after_traffic()
 
@@ -254,12 +285,15 @@ class OverflowKillCopyATest(KillTest):
 
     blocking_channel = 9
     fillers = 70
+    max_frame = 4096
+    reason = "KILL_OVERFLOW"
 
     async def scenario(self):
         await self.open_venue()
         u = self.universe
-        await self.set_register("MAX_FRAME", 4096, "max_frame_bytes")
+        await self.set_register("MAX_FRAME", self.max_frame, "max_frame_bytes")
         await self.clear_kill_irq()
+        before = {lane: await self.track_counts(lane) for lane in self.venue_lanes}
 
         # Block the lane head with the first record of an unsynchronized channel, which waits for the verdict
         records = [u.quote("L", P + 100, P + 200)]
@@ -270,12 +304,16 @@ class OverflowKillCopyATest(KillTest):
         await self.send([item])
         await ClockCycles(self.dut.clk, self.settle_cycles)
         frame = item.frame
-        self.say(f"the model queued {frame.outcome.pushed} of {len(records)} records before the overflow")
-        assert frame.outcome.reason == "KILL_OVERFLOW"
-        await self.expect_counted("KILL_OVERFLOW")
-        queued = await self.env.host.read(counter_address("parse", self.killed_lane, "RECORD"))
-        self.say(f"RECORD on lane {self.killed_lane}: {queued}")
+        self.say(f"the model queued {frame.outcome.pushed} of {len(records)} records before the kill")
+        assert (frame.outcome.reason, frame.outcome.pushed) == (self.reason, 1 + 64)
+        await self.expect_counted(self.reason)
+        for other in {"KILL_OVERFLOW", "KILL_MAXLEN"} - {self.reason}:
+            counts = await self.kill_counts(other)
+            assert counts == [0, 0], f"{other} counts {counts} beside {self.reason}"
         await self.expect_untouched(frame)
+
+        # Check that the quote left the lane at once and the 64 records behind the head were killed there
+        await self.expect_tracked(self.killed_lane, before[self.killed_lane], APPLIED=1, KILLED=64)
 
         # Send the twin copy in two frames, each short enough to wait for its own verdict
         half = len(records) // 2
@@ -285,6 +323,7 @@ class OverflowKillCopyATest(KillTest):
         channel = await self.env.host.read_channel(self.venue, self.blocking_channel)
         self.say(f"channel {self.venue}/{self.blocking_channel} after the twin copy: {channel}")
         assert channel["synced"] == 1 and channel["C"] == records[-1].seq + 1, "the twin copy did not apply"
+        await self.expect_tracked(self.twin_lane, before[self.twin_lane], APPLIED=1, HEARTBEAT=self.fillers)
         await self.set_register("MAX_FRAME", DEFAULT_MAX_FRAME, "max_frame_bytes")
         await self.after_traffic()
 
@@ -295,6 +334,15 @@ class OverflowKillCopyBTest(OverflowKillCopyATest):
 
     venue = 1
     killed_copy = 1
+
+
+@pyuvm.test()
+class OverflowMeetsMaxLengthTest(OverflowKillCopyATest):
+    """The record that would overflow the queue ends its price fields on the beat that crosses MAX_FRAME, and the
+    length kill, listed first, counts."""
+
+    max_frame = 2150
+    reason = "KILL_MAXLEN"
 
 
 @pyuvm.test()
@@ -310,18 +358,32 @@ class TimeoutKillCopyATest(KillTest):
         await self.clear_kill_irq()
         channel = u.instruments["L"].channel
 
-        # Pause for half the timeout without a kill
+        # Pause for one cycle less than the timeout without a kill
         short = u.frame(self.killed_lane, [u.heartbeat(self.venue, channel) for _ in range(3)])
-        item = await self.drive(self.killed_lane, short, {5: self.timeout // 2})
+        item = await self.drive(self.killed_lane, short, {5: self.timeout - 1})
         await ClockCycles(self.dut.clk, self.settle_cycles)
         assert item.frame.verdict == "commit"
         counts = await self.kill_counts("KILL_TIMEOUT")
-        assert counts == [0, 0], f"a pause of {self.timeout // 2} cycles counted KILL_TIMEOUT {counts}"
+        assert counts == [0, 0], f"a pause of {self.timeout - 1} cycles counted KILL_TIMEOUT {counts}"
+        status = await self.env.host.read("IRQ_STATUS")
+        assert not status & IRQ_FRAME_KILL, f"IRQ_STATUS {status:#x} shows a kill after a committed frame"
+
+        # Stall for one cycle more than the timeout before any record, so the kill is only counted
+        messages = len(self.env.board.messages)
+        beats = [u.heartbeat(self.venue, channel) for _ in range(3)]
+        item = await self.drive(self.killed_lane, u.frame(self.killed_lane, beats), {2: self.timeout + 1})
+        await ClockCycles(self.dut.clk, self.settle_cycles)
+        assert item.frame.number is None, "the model numbered a frame killed before its first record"
+        await self.expect_counted("KILL_TIMEOUT")
+        assert len(self.env.board.messages) == messages, "a frame killed before its first record sent a message"
+        await self.frame(beats, lanes=(self.twin_lane,))
+        await self.clear_kill_irq()
 
         # Stall after beat 7, once records 0 and 1 have their price fields in, and send the twin meanwhile
         records = [u.quote("L", P + 100, P + 200)] + [u.heartbeat(self.venue, channel) for _ in range(5)]
         wire = u.frame(self.killed_lane, records)
         frames_before = await self.env.host.read(counter_address("parse", self.killed_lane, "FRAME"))
+        before = {lane: await self.track_counts(lane) for lane in self.venue_lanes}
         start = cycle_now()
         stalled = cocotb.start_soon(self.drive(self.killed_lane, wire, {7: 4 * self.timeout}))
         await ClockCycles(self.dut.clk, 30)
@@ -336,14 +398,26 @@ class TimeoutKillCopyATest(KillTest):
         self.say(f"in the pause: twin buys {early}, KILL_TIMEOUT {counts}, FRAME {frames_before} -> {frames}")
         assert not stalled.done(), "the pause ended before the checks inside it"
         assert early == 1, "the timeout kill did not release the twin copy before the frame's end"
-        assert counts == [0, 0] and frames == frames_before, "the killed frame counted before its tlast"
+        want = [1, 1]
+        want[self.twin_lane % 2] = 0
+        assert counts == want and frames == frames_before, "the killed frame counted before its tlast"
         item = await stalled
         await ClockCycles(self.dut.clk, self.settle_cycles)
         frame = item.frame
         assert frame.verdict == "kill" and frame.outcome.pushed == 2, f"model outcome {frame.outcome}"
-        await self.expect_counted("KILL_TIMEOUT")
+        await self.expect_counted("KILL_TIMEOUT", 2)
         await self.expect_twin_wins([twin])
         await self.expect_untouched(frame)
+        await self.expect_tracked(self.killed_lane, before[self.killed_lane], APPLIED=1, HEARTBEAT=1)
+        await self.expect_tracked(self.twin_lane, before[self.twin_lane], APPLIED=1, HEARTBEAT=5)
+
+        # Turn the timer off and stall far longer
+        await self.set_register("FRAME_TIMEOUT", 0, "frame_timeout")
+        long = u.frame(self.killed_lane, [u.heartbeat(self.venue, channel) for _ in range(3)])
+        item = await self.drive(self.killed_lane, long, {5: 30 * self.timeout})
+        await ClockCycles(self.dut.clk, self.settle_cycles)
+        assert item.frame.verdict == "commit"
+        await self.expect_counted("KILL_TIMEOUT", 2)
         await self.set_register("FRAME_TIMEOUT", 1024, "frame_timeout")
         await self.after_traffic()
 
