@@ -127,11 +127,11 @@ class KillTest(TopTest, Steps):
             self.say(f"killed frame tag {frame.tag:#04x}: {kinds.count(0)} provisional triggers, "
                      f"{kinds.count(2)} kill messages")
 
-    def committed_buys(self, item):
+    def buys_of(self, item):
         return [m for m in self.triggers() if m.tag == item.frame.tag and m.basket == self.basket and m.side == BUY]
 
     async def expect_twin_wins(self, items):
-        fired = [m for item in items for m in self.committed_buys(item)]
+        fired = [m for item in items for m in self.buys_of(item)]
         self.say(f"twin copy made {len(fired)} buys on basket {self.basket}")
         assert len(fired) == 1, f"the twin copy must fire basket {self.basket} once, saw {len(fired)}"
         item = self.universe.instruments["L"]
@@ -212,7 +212,7 @@ class LengthKillCopyATest(KillTest):
         # Fire from the killed lane, whose next frame takes the number the killed frames left unused
         await self.frame([u.quote("L", P - 300, P - 200)], lanes=self.venue_lanes)
         rise = await self.frame([u.quote("L", P + 100, P + 200)], lanes=(self.killed_lane,))
-        fired = self.committed_buys(rise[0])
+        fired = self.buys_of(rise[0])
         self.say(f"killed lane's next frame has tag {rise[0].frame.tag:#04x} and made {len(fired)} buys")
         assert len(fired) == 1, "the killed lane's next frame must fire under its own tag"
         await self.after_traffic()
@@ -392,7 +392,7 @@ class TimeoutKillCopyATest(KillTest):
 
         # Check in the pause that the kill released the twin at once, while its count waits for tlast
         await ClockCycles(self.dut.clk, max(1, start + 8 + 2 * self.timeout - cycle_now()))
-        early = len(self.committed_buys(twin))
+        early = len(self.buys_of(twin))
         counts = await self.kill_counts("KILL_TIMEOUT")
         frames = await self.env.host.read(counter_address("parse", self.killed_lane, "FRAME"))
         self.say(f"in the pause: twin buys {early}, KILL_TIMEOUT {counts}, FRAME {frames_before} -> {frames}")
