@@ -8,12 +8,14 @@ from bankmon import BankMonitor
 from bench import TopTest, bit
 from env import LaneAgent, LaneItem, NavMonitor, Scoreboard, TopEnv, TriggerMonitor, cycle_now
 from model import BasketConfig, LaneTiming
+from model.records import RECORD_BYTES
 from regs import COUNTERS, IRQ_FRAME_KILL, counter_address
 from scenario import Universe, SLICES
 from steps import P, Steps, pair
-from wire import FrameFaults
+from wire import HEADER_BYTES, FrameFaults
 
 BEAT_BYTES = 16
+FCS_BYTES = 4
 DEFAULT_MAX_FRAME = 1522
 QUIET = 1 << 40
 BUY = 0
@@ -181,7 +183,8 @@ class KillTest(TopTest, Steps):
 
 @pyuvm.test()
 class LengthKillCopyATest(KillTest):
-    """A UDP length and an IPv4 total length that disagree kill the A copy before any record; the B copy wins."""
+    """A UDP length and an IPv4 total length that disagree kill the A copy before any record, and the B copy
+    wins."""
 
     async def scenario(self):
         await self.open_venue()
@@ -218,7 +221,6 @@ class LengthKillCopyATest(KillTest):
         await self.after_traffic()
 
 
-
 @pyuvm.test()
 class LengthKillCopyBTest(LengthKillCopyATest):
     """The same on the B copy of venue 1."""
@@ -229,7 +231,8 @@ class LengthKillCopyBTest(LengthKillCopyATest):
 
 @pyuvm.test()
 class MaxLengthKillCopyATest(KillTest):
-    """A frame past MAX_FRAME is killed after seven records were queued; the B copy wins in two short frames."""
+    """A frame past MAX_FRAME is killed after seven records were queued, and the B copy wins in a frame of
+    exactly MAX_FRAME bytes and a short one."""
 
     max_frame = 300
 
@@ -258,7 +261,8 @@ class MaxLengthKillCopyATest(KillTest):
         assert moved["DUPLICATE"] == moved["GAP"] == moved["BAD_CHANNEL"] == moved["BAD_TYPE"] == 0
 
         # Send the twin copy as a frame of exactly MAX_FRAME bytes, padding included, and the rest
-        padded = u.frame(self.twin_lane, records[:7], FrameFaults(extra=self.max_frame - 270))
+        unpadded = HEADER_BYTES + 7 * RECORD_BYTES + FCS_BYTES
+        padded = u.frame(self.twin_lane, records[:7], FrameFaults(extra=self.max_frame - unpadded))
         assert len(padded.data) == self.max_frame
         twin = [self.item(self.twin_lane, padded)]
         await self.send(twin)
@@ -339,7 +343,7 @@ class OverflowKillCopyBTest(OverflowKillCopyATest):
 @pyuvm.test()
 class OverflowMeetsMaxLengthTest(OverflowKillCopyATest):
     """The record that would overflow the queue ends its price fields on the beat that crosses MAX_FRAME, and the
-    length kill, listed first, counts."""
+    maximum-length kill, listed first, counts."""
 
     max_frame = 2150
     reason = "KILL_MAXLEN"
