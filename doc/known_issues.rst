@@ -54,21 +54,13 @@ Cover points not hit
 --------------------
 
 ``make coverage`` reports each point below as a known miss. In the last full run (default seed, every CI bench under
-Verilator) 257 of 273 points were hit.
+Verilator) 257 of 273 points were hit, before the ``top_kill`` bench hit 12 more.
 
-- ``cover::cg_bank_merge.x_bank_merge.bank1_x_two_rows``, ``cover::cg_bank_merge.x_bank_merge.bank6_x_two_rows`` and
-  ``cover::cg_bank_merge.x_bank_merge.bank7_x_two_rows``: a merge with two rows in flight needs three updates of one
-  basket on consecutive cycles. The bank bench runs bank 3 only, and the top-level traffic does this on banks 0, 2, 4
-  and 5 only.
 - ``cover::cg_verdict_reason.cp_reason.length``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_length`` and
-  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_length``: the tracker and top-level benches kill frames only by
-  FCS, truncation and UDP checksum faults. The parser bench raises the length kill but has no tracker.
-- ``cover::cg_verdict_reason.cp_reason.maxlen``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_maxlen`` and
-  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_maxlen``: the same for the maximum-length kill.
-- ``cover::cg_verdict_reason.cp_reason.overflow``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_overflow`` and
-  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_overflow``: the same for the lane FIFO overflow kill.
-- ``cover::cg_verdict_reason.cp_reason.timeout``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_timeout`` and
-  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_timeout``: the same for the frame timeout kill.
+  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_length``: a length kill is found at byte 5 of the UDP header,
+  before the frame has queued a record, so the frame never takes a frame number and sends no verdict. The tracker's
+  verdict can still name this reason, but no frame that the interface description allows reaches it. The tests of
+  ``top_kill`` raise the kill on both copies and check that no verdict follows.
 - ``cover::sng_leg_state_cov.c_kill_scan_skipped``: no bench kills a buffered entry whose leg the staleness scanner
   stepped over. The scanner gets a ticket every 16 cycles, and in the slice and top-level benches no killed entry was
   still buffered when the scanner reached its leg.
