@@ -139,7 +139,9 @@ class Link:
     def finish(self):
         self.send("E\n")
         self.reply("E")
-        self.process.wait(timeout=60)
+        code = self.process.wait(timeout=60)
+        if code != 0:
+            raise BenchError(f"simulator exit code {code}, see sim.log")
 
 
 class PipeAxil:
@@ -302,7 +304,7 @@ def main():
     try:
         run_test(args.test, link, logger)
         link.finish()
-    except (BenchError, AssertionError) as error:
+    except (BenchError, AssertionError, subprocess.TimeoutExpired) as error:
         logger.error(f"{args.test} FAIL: {error}")
         logger.info(f"{time.time() - started:.0f} s, simulator log in {args.folder / 'sim.log'}")
         return 1

@@ -272,8 +272,8 @@ module sng_gate_pipe_tb;
     logic [31:0] data;
     logic [3:0] strobe;
 
-    // Hold the inputs quiet, with the data buses at zero
-    rst_n = 1'b1;
+    // Hold the reset and quiet inputs, with the data buses at zero
+    rst_n = 1'b0;
     lane_tvalid = '0;
     lane_tdata = '0;
     lane_tkeep = '0;
@@ -309,6 +309,7 @@ module sng_gate_pipe_tb;
       case (command)
         "X": begin
           got = $fscanf(commands, " %d", count);
+          if (got != 1) give_up({"bad arguments of ", command});
           rst_n = 1'b0;
           bready = 1'b0;
           rready = 1'b0;
@@ -327,19 +328,23 @@ module sng_gate_pipe_tb;
         end
         "C": begin
           got = $fscanf(commands, " %d", count);
+          if (got != 1) give_up({"bad arguments of ", command});
           repeat (count) @(negedge clk);
           $fwrite(results, "D %0d\n", cycle);
         end
         "W": begin
           got = $fscanf(commands, " %h %h %h", address, data, strobe);
+          if (got != 3) give_up({"bad arguments of ", command});
           host_write(address, data, strobe);
         end
         "R": begin
           got = $fscanf(commands, " %h", address);
+          if (got != 1) give_up({"bad arguments of ", command});
           host_read(address);
         end
         "F": begin
           got = $fscanf(commands, " %d", count);
+          if (got != 1) give_up({"bad arguments of ", command});
           read_frames(count);
           send_frames();
           $fwrite(results, "D %0d\n", cycle);
