@@ -99,11 +99,10 @@ GATE_UNIT ?= sng_top
 GATE_NETLIST = $(SYNTH_DIR)/$(GATE_UNIT)/$(call unit_top,$(GATE_UNIT)).v
 GATE_TB = $(if $(filter sng_top,$(GATE_UNIT)),sng_gate_top_tb,sng_gate_reset_tb)
 GATE_TB_SOURCES = $(if $(filter sng_top,$(GATE_UNIT)),rtl/sng_pkg.sv dv/gate/sng_gate_top_tb.sv,dv/gate/sng_gate_reset_tb.sv)
-GATE_TEST ?= LatencyTest
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GATE_MODELS = $(ASAP7_CELL_MODELS) $(addprefix $(ROOT)/,$(wildcard dv/models/*.sv))
 
-.PHONY: gate-netlist gate-top
+.PHONY: gate-netlist gate-top gate-top-rtl
 
 gate-netlist:
 	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
@@ -118,11 +117,21 @@ gate-reset: gate-netlist
 	@grep "gate reset" $(BUILD)/gate/$(GATE_UNIT)/sim.log
 	@grep -q "gate reset: PASS" $(BUILD)/gate/$(GATE_UNIT)/sim.log || { echo "gate-reset: FAIL"; exit 1; }
 
-# One top-level test on the synthesized full design, through the bench runner. The cell models set a 10 ps
-# precision, which cannot hold the bench's clock, so every file takes 1 ps.
+# One test of the quick top-level set on the full netlist. The simulator runs without the VPI, which slows a
+# netlist of this size about a hundredfold, and the bench takes its commands from dv/gate/pipe_bench.py over two
+# pipes. gate-top-rtl runs the same test through the same bench on the RTL, in seconds.
+GATE_TEST ?= LatencyTest
+GATE_TOP_WALL_S ?= 2400
+GATE_PIPE_TB = $(ROOT)/rtl/sng_pkg.sv $(ROOT)/dv/gate/sng_gate_pipe_tb.sv
+gate_pipe = python3 dv/gate/pipe_bench.py --test $(GATE_TEST) --folder $(1) --wall $(GATE_TOP_WALL_S) -- \
+  poppy sim $(2) --timescale 1ns/1ps --top sng_gate_pipe_tb
+
 gate-top: GATE_UNIT = sng_top
 gate-top: gate-netlist
-	@mkdir -p $(BUILD)/gate
-	@printf '%s\n' $(GATE_MODELS) $(GATE_NETLIST) > $(BUILD)/gate/top_gate.f
-	@echo "gate-top: $(GATE_TEST) on the $(GATE_NETLIST) netlist"
-	SNG_SIM_RUN="$(SNG_SIM_RUN) -nospecify --timescale-override 1ns/1ps" SNG_TEST_FILTER=$(GATE_TEST) python3 dv/run.py --seed $(SEED) top_gate
+	@echo "gate-top: $(GATE_TEST) on the netlist $(GATE_NETLIST), log in $(BUILD)/gate/top/sim.log"
+	@$(call gate_pipe,$(BUILD)/gate/top,-nospecify) $(GATE_MODELS) $(GATE_NETLIST) $(GATE_PIPE_TB)
+
+gate-top-rtl:
+	@echo "gate-top-rtl: $(GATE_TEST) on the RTL, log in $(BUILD)/gate/top_rtl/sim.log"
+	@$(call gate_pipe,$(BUILD)/gate/top_rtl,) $(addprefix $(ROOT)/,$(shell cat rtl/sng_rtl.f) \
+	  $(sort $(wildcard rtl/assert/*.sv))) $(ROOT)/dv/gate/sng_gate_pipe_tb.sv
