@@ -156,7 +156,12 @@ class PipeAxil:
         self.link = link
 
     async def write(self, address, data):
-        return self.Response(self.link.write(address, int.from_bytes(data, "little")))
+        lane = address % 4
+        if lane + len(data) > 4:
+            raise BenchError(f"write of {len(data)} bytes at {address:#06x} crosses a word")
+        value = int.from_bytes(data, "little") << (8 * lane)
+        strobe = ((1 << len(data)) - 1) << lane
+        return self.Response(self.link.write(address - lane, value, strobe))
 
     async def read(self, address, length):
         value, resp = self.link.read(address)
@@ -304,8 +309,8 @@ def main():
     try:
         run_test(args.test, link, logger)
         link.finish()
-    except (BenchError, AssertionError, subprocess.TimeoutExpired) as error:
-        logger.error(f"{args.test} FAIL: {error}")
+    except Exception as error:
+        logger.error(f"{args.test} FAIL: {type(error).__name__}: {error}")
         logger.info(f"{time.time() - started:.0f} s, simulator log in {args.folder / 'sim.log'}")
         return 1
     finally:
