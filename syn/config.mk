@@ -31,3 +31,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Let pins take every track, because the NAV publisher's 6,344 ports need more places than every second track
 # gives on the edge of its small core
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair hold to a margin, because detailed routing can leave a short path under a macro's hold time after the last
+# repair (registers placed right beside the scrubber's list tiles)
+export HOLD_SLACK_MARGIN = 25
