@@ -11,7 +11,7 @@ from bench import bit
 from env import cycle_now
 from model import BasketConfig, sorted_entries
 from model.state import Entry
-from regs import (CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, IRQ_SCRUB_CORRECT, IRQ_SWAP_DONE, OP_READ, OP_WRITE,
+from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, IRQ_SCRUB_CORRECT, IRQ_SWAP_DONE, OP_READ, OP_WRITE,
                   SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE)
 from scenario import Universe
 from scrubbase import NEVER, ScrubTest, counter, pass_universe
@@ -34,6 +34,21 @@ def random_entry_word(rng):
     word = rng.getrandbits(ENTRY_BITS)
     leg = ((word >> 34) & 0xFFF) % 2560
     return (word & ~(0xFFF << 34)) | (leg << 34)
+
+
+def status_steps(samples):
+    """Wraps of SCRUB_STATUS.BASKET over the samples, and every step down that is not a wrap."""
+    previous = None
+    wraps = 0
+    faults = []
+    for _, seen, number, _, _ in samples:
+        if previous is not None and number < previous:
+            if previous > 1000 and number < 24:
+                wraps += 1
+            else:
+                faults.append(f"SCRUB_STATUS.BASKET went from {previous} to {number} at cycle {seen}")
+        previous = number
+    return wraps, faults
 
 
 class ScrubShadow:
@@ -63,7 +78,7 @@ class ScrubTableAccessTest(ScrubTest):
     planned = 48
     extra_per_slice = 400
     cycle_budget = 400_000
-    spoil_offsets = (40, 300, 600, 150)
+    spoil_offsets = (200, 500, 1400, 300)
     cash_step = 123_456_789
     tick_count = 700
 
@@ -89,7 +104,7 @@ class ScrubTableAccessTest(ScrubTest):
         self.shadow.load(scrub)
         self.long_range = (first, first + len(full))
 
-    # Table window
+    # Table window access
     async def read_entry(self, weight_set, index, when):
         _, word = await self.env.host.table(scrub_list_table(weight_set), OP_READ, index)
         want = self.shadow.entries[weight_set][index]
@@ -158,41 +173,32 @@ class ScrubTableAccessTest(ScrubTest):
         raise AssertionError(f"RETRY did not reach {count} within 20,000 cycles of the spoiling write")
 
     async def spoil(self, number, rng):
-        """Rewrites a word that the open pass of the long basket reads."""
+        """Rewrites a word that the open pass of the long basket reads, at either end of its list first."""
         first, end = self.long_range
         word = self.scrub.baskets[0][self.long_basket]
         if number == 0:
-            index = (first + end) // 2
-            await self.write_entry(0, index, self.shadow.entries[0][index])
-            return f"entry {index} rewritten with its own value"
+            await self.write_entry(0, first, self.shadow.entries[0][first])
+            return f"first entry {first} rewritten with its own value"
         if number == 1:
             await self.write_basket_word(0, self.long_basket, self.shadow.basket(0, self.long_basket))
             return "basket word rewritten with its own value"
         if number == 2:
             # An unpriced extra leg adds nothing to the row whatever its weight
-            index = end - 3
-            entry = self.scrub.lists[0][index]
-            assert entry.leg >= 100, f"entry {index} is not one of the unpriced legs"
-            await self.write_entry(0, index, scrub_entry_word(replace(entry, weight=entry.weight + 17)))
-            return f"entry {index} of an unpriced leg given a new weight"
+            entry = self.scrub.lists[0][end - 1]
+            assert entry.leg >= 100, f"entry {end - 1} is not one of the unpriced legs"
+            await self.write_entry(0, end - 1, scrub_entry_word(replace(entry, weight=entry.weight + 17)))
+            return f"last entry {end - 1}, an unpriced leg, given a new weight"
         word.cash += self.cash_step
         await self.write_basket_word(0, self.long_basket, scrub_basket_word(word.cash, word.first, word.count))
         return f"cash raised by {self.cash_step}"
 
-    def rounds(self, samples):
-        """Wraps of SCRUB_STATUS.BASKET, with an error for any step down that is not a wrap."""
-        previous = None
-        wraps = 0
-        for _, seen, number, _, swapping in samples:
-            if swapping:
-                self.errors.append(f"SCRUB_STATUS shows a swap at cycle {seen}")
-            if previous is not None and number < previous:
-                if previous > 1000 and number < 24:
-                    wraps += 1
-                else:
-                    self.errors.append(f"SCRUB_STATUS.BASKET went from {previous} to {number} at cycle {seen}")
-            previous = number
-        return wraps
+    async def near_misses(self, rng):
+        """Writes next to the open pass's words that must not spoil it: the entry before its list, its other set."""
+        first, _ = self.long_range
+        await self.write_entry(0, first - 1, random_entry_word(rng))
+        await self.read_entry(0, first - 1, "read-back before the long list")
+        await self.write_basket_word(1, self.long_basket, rng.getrandbits(BASKET_WORD_BITS))
+        await self.read_basket_word(1, self.long_basket, "read-back of the long basket's set 1 word")
 
     async def background(self, rng, predicate, what, limit=150_000):
         """Harmless window operations until the latest SCRUB_STATUS sample meets predicate."""
@@ -247,12 +253,12 @@ class ScrubTableAccessTest(ScrubTest):
         self.watch_status = self.watch(period=4)
         await self.scrub_on()
 
-        # Spoil four passes of the long basket in a row, reading its list before each write
+        # Spoil four passes in a row
         for number, offset in enumerate(self.spoil_offsets):
             await self.spoil_pass(number, offset, rng, self.spoil)
         self.model.tables.baskets[self.long_basket].cash += self.cash_step
 
-        # Harmless operations through the rest of the round, then an order fault in the next pass of the long list
+        # Finish the round, then break the order
         await self.background(rng, lambda b, is_open, _: b > 600, "the scrubber past basket 600")
         await self.background(rng, lambda b, is_open, _: b == self.long_basket and is_open,
                               f"the second round's pass of basket {self.long_basket}")
@@ -266,11 +272,14 @@ class ScrubTableAccessTest(ScrubTest):
         await self.background(rng, lambda b, is_open, _: b > self.planned + 8,
                               f"the scrubber past basket {self.planned + 8}")
 
-        # Hold the scrubber still, so that the counters can be compared with the baskets it has visited
+        # Count visits with the scrubber idle
         frozen = await self.freeze()
         self.watch_status.stop()
         counts = await self.counts()
-        wraps = self.rounds(self.watch_status.samples)
+        wraps, faults = status_steps(self.watch_status.samples)
+        self.errors += faults
+        self.errors += [f"SCRUB_STATUS shows a swap at cycle {seen}" for _, seen, _, _, swapping
+                        in self.watch_status.samples if swapping][:1]
         visited = wraps * 1024 + frozen[0] + 1
         self.say(f"scrubber idle at basket {frozen[0]} after {wraps} wraps, {visited} baskets visited; "
                  f"{self.reads} table reads and {self.writes} table writes checked")
@@ -291,6 +300,7 @@ class ScrubTableAccessTest(ScrubTest):
     async def spoil_pass(self, number, offset, rng, action):
         await self.wait_long_open()
         opened = cycle_now()
+        await self.near_misses(rng)
         while cycle_now() - opened < offset:
             await self.read_entry(0, rng.randrange(*self.long_range), f"read in pass {number + 1}")
         _, is_open, _ = await read_status(self.env.host)
@@ -310,6 +320,9 @@ HOLD_AFTER_START = 9
 DELAY_RANGE = 352
 DELAY_STEP = 11
 DRAIN_WAIT = 400
+READ_MARGIN = 80
+SCRUB_LEAD = 3_000
+SCRUB_AFTER = 70
 
 
 def release_universe(seed, targets):
@@ -350,6 +363,7 @@ class SwapReleaseTest(ScrubTest):
     """
 
     seed = 1
+    scrub_during = False
     targets = tuple(TARGET_STRIDE * k + k % 8 for k in range(32))
     cycle_budget = 500_000
     idle_budget = 40_000
@@ -387,12 +401,14 @@ class SwapReleaseTest(ScrubTest):
         delay = (self.phase + DELAY_STEP * index) % DELAY_RANGE
         status = await self.wait_status(lambda b, is_open, _: b >= target - lead, 200_000,
                                         f"the pass of basket {target - lead}")
+        if index in (0, len(self.targets) - 1):
+            self.passes_during.append((await host.read(counter("PASS")), status))
         if status[0] > target:
             self.missed.append(target)
             self.say(f"basket {target}: the swap was past it at {status}, no frame sent")
             return
 
-        # Start the A copy and hold it after its quote, then send the B copy behind it
+        # Hold the A copy after its quote
         first, second = self.spec_frames(name, kill, rng)
         lane0 = self.env.lanes[0].driver.source
         started = cycle_now()
@@ -401,21 +417,25 @@ class SwapReleaseTest(ScrubTest):
         await ClockCycles(self.dut.clk, HOLD_AFTER_START)
         lane0.pause = True
 
-        # Committed ticks on venue 1 at random points of the hold
+        # Tick venue 1 during the hold
         ticks = [cocotb.start_soon(self.venue1_tick(random.Random(rng.getrandbits(32)), rng.randint(0, delay)))
                  for _ in range(rng.randint(0, 2))]
         await ClockCycles(self.dut.clk, 20)
         tasks += await self.send([self.item(1, self.universe.frame(1, second))], wait=False)
-        await ClockCycles(self.dut.clk, max(0, delay - 20 - HOLD_AFTER_START))
+
+        # Read the new set, then release
+        release_at = started + HOLD_AFTER_START + 20 + delay
+        while release_at - cycle_now() > READ_MARGIN:
+            await self.read_new_set(rng)
+        await ClockCycles(self.dut.clk, max(1, release_at - cycle_now()))
         lane0.pause = False
-        released = cycle_now()
         for task in tasks:
             await task
         ended = cycle_now()
         for task in ticks:
             await task
 
-        # Once the target's pass has closed and everything drained, compare the basket
+        # Compare the drained target
         await self.wait_status(lambda b, is_open, _: b > target or (b == target and not is_open), 200_000,
                                f"the close of the pass of basket {target}")
         await ClockCycles(self.dut.clk, DRAIN_WAIT)
@@ -437,7 +457,41 @@ class SwapReleaseTest(ScrubTest):
                                f"{'killed' if kill else 'committed'}, held {delay} cycles, pass {relative})")
         if wrong:
             self.errors.append(f"basket {target} after its rebuild: {', '.join(wrong)}")
-        self.released.append((target, released))
+        if window is not None:
+            self.placements.append("inside" if window[0] <= ended <= window[1] else
+                                   "before" if ended < window[0] else "after")
+
+    async def read_new_set(self, rng):
+        """Reads one word of the set that the swap reads and compares it with the loaded tables."""
+        host = self.env.host
+        number = rng.choice(self.targets)
+        word = self.scrub.baskets[1][number]
+        if rng.random() < 0.3:
+            _, got = await host.table(SCRUB_BASKET, OP_READ, number | (1 << 10))
+            want = scrub_basket_word(word.cash, word.first, word.count)
+            what = f"set 1 basket word {number}"
+        else:
+            index = rng.randrange(word.first, word.first + word.count)
+            _, got = await host.table(SCRUB_LIST1, OP_READ, index)
+            want = scrub_entry_word(self.scrub.lists[1][index])
+            what = f"set 1 entry {index}"
+        self.reads += 1
+        if got != want:
+            self.errors.append(f"{what} reads {got:#x} during the swap, loaded {want:#x}")
+
+    async def scrub_after_swap(self, passes):
+        """Scrub passes resume on the new set, and every target they reach must match without a correction."""
+        host = self.env.host
+        start = cycle_now()
+        while await host.read(counter("PASS")) < passes + SCRUB_AFTER:
+            assert cycle_now() - start < 60_000, f"fewer than {SCRUB_AFTER} scrub passes after the swap"
+            await ClockCycles(self.dut.clk, 256)
+            self.watchdog.progress()
+        corrected = await host.read(counter("CORRECT"))
+        self.say(f"{SCRUB_AFTER} scrub passes on the new set {cycle_now() - start} cycles after the swap, "
+                 f"CORRECT {corrected}")
+        if corrected:
+            self.errors.append(f"a scrub pass after the swap corrected {corrected} baskets")
 
     async def probe(self, name):
         """A committed quote of the leg at the speculative price must fire every target once on the new set."""
@@ -456,22 +510,33 @@ class SwapReleaseTest(ScrubTest):
         host = self.env.host
         self.errors = []
         self.missed = []
-        self.released = []
+        self.placements = []
+        self.passes_during = []
+        self.reads = 0
         self.phase = (7 * self.seed) % DELAY_STEP
         rng = random.Random(self.seed)
         u = self.universe = release_universe(self.seed, self.targets)
+        self.scrub = u.scrub_tables()
         await self.fast_bring_up(u)
-        await self.open_prices(["E", "L", "M", "N"])
+        # Open M before L and N, so that no basket meets its buy threshold on the way
+        await self.open_prices(["E", "M", "L", "N"])
         await host.write("IRQ_ENABLE", IRQ_SWAP_DONE)
         self.watch_status = self.watch(period=2)
+        ctrl = CTRL_TRIGGER_ENABLE
+        if self.scrub_during:
+            await self.scrub_on()
+            ctrl |= CTRL_SCRUB_ENABLE
+            await ClockCycles(self.dut.clk, SCRUB_LEAD)
         start = cycle_now()
-        await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SWAP_START)
+        await host.write("CTRL", ctrl | CTRL_SWAP_START)
+        await self.wait_status(lambda b, is_open, swapping: swapping and b < TARGET_STRIDE, 20_000,
+                               "the swap's first pass")
         self.say(f"swap started, seed {self.seed}, hold phase {self.phase}")
         for index, target in enumerate(self.targets):
             await self.event(index, target, rng)
             self.watchdog.progress()
 
-        # Let the swap run to its end
+        # Wait for the swap to end
         while cycle_now() - start < 400_000:
             if not await host.read("STATUS") & STATUS_SWAP_ACTIVE:
                 break
@@ -480,17 +545,38 @@ class SwapReleaseTest(ScrubTest):
         took = cycle_now() - start
         self.watch_status.stop()
         assert not await host.read("STATUS") & STATUS_SWAP_ACTIVE, f"the swap did not end within {took} cycles"
-        self.say(f"swap of every basket took {took} cycles with {len(self.targets) - len(self.missed)} held frames")
+        self.say(f"swap of every basket took {took} cycles with {len(self.targets) - len(self.missed)} held frames, "
+                 f"{self.reads} set 1 words read during it")
         swapping = any(sample[4] for sample in self.watch_status.samples)
         status = await read_status(host)
         assert swapping and not status[2], f"SCRUB_STATUS.SWAPPING seen {swapping}, now {status}"
+
+        # Skip the scrub pass that was open at the start
+        swap_samples = [sample for sample in self.watch_status.samples if sample[4]]
+        opened = next((index for index, sample in enumerate(swap_samples) if sample[2] < TARGET_STRIDE), None)
+        assert opened is not None, "SCRUB_STATUS never showed the swap's first baskets"
+        wraps, faults = status_steps(swap_samples[opened:])
+        self.errors += faults + ([f"the swap's passes wrapped {wraps} times"] if wraps else [])
+        (first, first_status), (last, last_status) = self.passes_during
+        if first != last or not first_status[2] or not last_status[2]:
+            self.errors.append(f"PASS moved from {first} at {first_status} to {last} at {last_status} during the "
+                               f"swap")
+        passes_after = await host.read(counter("PASS"))
+        if self.scrub_during:
+            await self.scrub_after_swap(passes_after)
         for number, plan in u.baskets.items():
             self.model.rebuild(number, 1, plan.cash1)
         await self.quiesce()
+        placements = {where: self.placements.count(where) for where in ("before", "inside", "after")}
+        self.say(f"held frames that ended before, inside and after the target's pass: {placements}")
         for name in SPEC_LEGS:
             await self.probe(name)
+        committed = [(tag, len(triggers)) for tag, triggers, kind, _ in self.env.board.checker.groups if kind == 1]
+        self.say(f"committed trigger groups (tag, triggers): {committed}")
         counts = await self.counts()
-        assert counts == {"PASS": 0, "CORRECT": 0, "RETRY": 0, "SWAP": 1, "ORDER": 0}, f"scrub counters {counts}"
+        passes = counts.pop("PASS")
+        assert counts == {"CORRECT": 0, "RETRY": 0, "SWAP": 1, "ORDER": 0}, f"scrub counters {counts}"
+        assert passes >= passes_after + (SCRUB_AFTER if self.scrub_during else 0), f"PASS counts {passes}"
         irq = await host.read("IRQ_STATUS")
         assert irq & IRQ_SWAP_DONE and bit(self.dut.irq) == 1, f"IRQ_STATUS {irq:#x} without swap-done"
         assert len(self.missed) <= len(self.targets) // 4, f"the swap ran past {len(self.missed)} targets"
@@ -511,3 +597,4 @@ class SwapReleaseSeed2Test(SwapReleaseTest):
 @pyuvm.test()
 class SwapReleaseSeed3Test(SwapReleaseTest):
     seed = 3
+    scrub_during = True
