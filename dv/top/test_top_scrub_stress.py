@@ -1,5 +1,6 @@
 # Scrubber table and swap stress tests
 
+import itertools
 import random
 from dataclasses import replace
 
@@ -23,6 +24,10 @@ SPARE_COUNT = 1_000
 ENTRY_BITS = 48
 BASKET_WORD_BITS = 93
 SCRUB_ENTRIES = 32_768
+FIRE_AT = 5_000
+BARRIER_HOLD_AT = 1_000
+BARRIER_SPOIL_AT = 2_400
+BARRIER_RELEASE_AFTER = 200
 
 
 def scrub_list_table(weight_set):
@@ -75,12 +80,13 @@ class ScrubTableAccessTest(ScrubTest):
     """Reads and writes of both sets' scrubber tables while passes run under ticks, with spoiling writes."""
 
     long_basket = 1
+    firing_basket = 1000
     planned = 48
     extra_per_slice = 400
     cycle_budget = 400_000
     spoil_offsets = (200, 500, 1400, 300)
     cash_step = 123_456_789
-    tick_count = 700
+    tick_count = 600
 
     def long_list(self, u, scrub):
         rng = random.Random(93)
@@ -243,9 +249,13 @@ class ScrubTableAccessTest(ScrubTest):
         self.errors = []
         self.reads = self.writes = 0
         u = self.universe = pass_universe(91, baskets=self.planned, shadow=True)
+        u.instrument("Z", 1, 5)
+        u.instrument("Y", 1, 6)
+        plan = u.basket(self.firing_basket, [("Z", 1, False)], "Y", 1, 0, BasketConfig(True, FIRE_AT, NEVER, 0))
+        plan.members1, plan.cash1, plan.cu1 = plan.members, 0, 1
         await self.fast_bring_up(u)
         await self.load_long(u)
-        await self.open_prices(["E", "L", "M", "N"])
+        await self.open_prices(["E", "L", "M", "N", "Y", "Z"])
         await host.write("IRQ_ENABLE", IRQ_SCRUB_CORRECT)
         rng = random.Random(91)
         tasks = await self.ticks(["L", "M", "N", "E"], self.tick_count, random.Random(92), gap=(60, 200),
@@ -258,11 +268,15 @@ class ScrubTableAccessTest(ScrubTest):
             await self.spoil_pass(number, offset, rng, self.spoil)
         self.model.tables.baskets[self.long_basket].cash += self.cash_step
 
-        # Finish the round, then break the order
+        # Finish the round, then spoil in the barrier and break the order
         await self.background(rng, lambda b, is_open, _: b > 600, "the scrubber past basket 600")
+        for task in tasks:
+            await task
+        self.say("ticks sent")
         await self.background(rng, lambda b, is_open, _: b == self.long_basket and is_open,
                               f"the second round's pass of basket {self.long_basket}")
-        await self.spoil_pass(len(self.spoil_offsets), 200, rng, lambda number, rng: self.out_of_order())
+        await self.barrier_spoil(rng)
+        await self.spoil_pass(len(self.spoil_offsets) + 1, 200, rng, lambda number, rng: self.out_of_order())
         start = cycle_now()
         while await host.read(counter("ORDER")) == 0:
             assert cycle_now() - start < 20_000, "the retried pass over a repeated leg did not count ORDER"
@@ -289,13 +303,41 @@ class ScrubTableAccessTest(ScrubTest):
             await task
         await self.quiesce()
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
-        retries = len(self.spoil_offsets) + 1
+        fired = [(m.basket, m.side) for m in self.triggers()]
+        assert fired == [(self.firing_basket, 0)], f"triggers {fired}, expected the one held on the stream"
+        retries = len(self.spoil_offsets) + 2
         assert counts["RETRY"] == retries, f"{retries} spoiled passes expected: {counts}"
         assert counts["CORRECT"] == 1, f"the cash change must be corrected exactly once: {counts}"
         assert counts["ORDER"] == 1 and counts["SWAP"] == 0, f"scrub counters {counts}"
         assert counts["PASS"] == visited - 2, f"{visited} baskets visited, one corrected, one out of order: {counts}"
         await self.check_correct_irq()
-        self.baskets_to_check = list(range(0, self.planned, 5)) + [self.long_basket]
+        self.baskets_to_check = list(range(0, self.planned, 5)) + [self.long_basket, self.firing_basket]
+
+    async def barrier_spoil(self, rng):
+        """Spoils the pass after its reads, while a trigger held on the stream keeps its drain barrier waiting."""
+        host = self.env.host
+        await self.wait_long_open()
+        opened = cycle_now()
+        while cycle_now() - opened < BARRIER_HOLD_AT:
+            await self.read_entry(0, rng.randrange(*self.long_range), "read before the held trigger")
+
+        # An update retires only once its trigger has left, so the barrier cannot end while the stream is held
+        self.env.triggers.set_pause(itertools.repeat(True))
+        u = self.universe
+        await self.frame([u.quote("Z", P + 2 * FIRE_AT, P + 2 * FIRE_AT + 100)], lanes=(2, 3), settle=0)
+        while cycle_now() - opened < BARRIER_SPOIL_AT:
+            await self.read_entry(0, rng.randrange(*self.long_range), "read behind the held trigger")
+        held = bit(self.dut.m_trig_tvalid)
+        _, is_open, _ = await read_status(host)
+        assert held == 1 and is_open, f"no trigger held ({held}) or the pass closed ({is_open}) before the write"
+        first, end = self.long_range
+        index = (first + end) // 2
+        await self.write_entry(0, index, self.shadow.entries[0][index])
+        self.say(f"entry {index} rewritten {cycle_now() - opened} cycles after the open was seen, with a trigger "
+                 f"held since cycle {opened + BARRIER_HOLD_AT}")
+        await ClockCycles(self.dut.clk, BARRIER_RELEASE_AFTER)
+        self.env.triggers.set_pause(None)
+        await self.wait_retry(len(self.spoil_offsets) + 1)
 
     async def spoil_pass(self, number, offset, rng, action):
         await self.wait_long_open()
@@ -323,6 +365,8 @@ DRAIN_WAIT = 400
 READ_MARGIN = 80
 SCRUB_LEAD = 3_000
 SCRUB_AFTER = 70
+LATE_STARTS = (0, 0, 10, 20, 30, 40)
+WALK_SETTLED = 100
 
 
 def release_universe(seed, targets):
@@ -407,6 +451,8 @@ class SwapReleaseTest(ScrubTest):
             self.missed.append(target)
             self.say(f"basket {target}: the swap was past it at {status}, no frame sent")
             return
+        if lead == 0:
+            await ClockCycles(self.dut.clk, rng.choice(LATE_STARTS))
 
         # Hold the A copy after its quote
         first, second = self.spec_frames(name, kill, rng)
@@ -425,8 +471,16 @@ class SwapReleaseTest(ScrubTest):
 
         # Read the new set, then release
         release_at = started + HOLD_AFTER_START + 20 + delay
+        held_check = None
         while release_at - cycle_now() > READ_MARGIN:
             await self.read_new_set(rng)
+            if held_check is None and cycle_now() - started > WALK_SETTLED and release_at - cycle_now() > READ_MARGIN:
+                number, is_open, _ = await read_status(host)
+                if number > target or (number == target and not is_open):
+                    held_check = await read_slots(host, target)
+                    if not held_check["mask"]:
+                        self.errors.append(f"basket {target} rebuilt while {name} was held under a slot, but its "
+                                           f"slot mask is 0 ({held_check})")
         await ClockCycles(self.dut.clk, max(1, release_at - cycle_now()))
         lane0.pause = False
         for task in tasks:
@@ -450,7 +504,8 @@ class SwapReleaseTest(ScrubTest):
         relative = (None if window is None else (started - window[0], ended - window[0], ended - window[1]))
         self.say(f"basket {target}: {name} {'killed' if kill else 'committed'}, started at the pass of "
                  f"{target - lead}, held {delay} cycles, ended at cycle {ended}; pass seen {window}, start, end "
-                 f"after open and end after close {relative}; slots {slots}")
+                 f"after open and end after close {relative}; slots {slots}"
+                 + ("" if held_check is None else f", while held {held_check}"))
         if slots["mask"] or slots["rebuilding"]:
             self.errors.append(f"basket {target} after its rebuild and the drain: slot mask {slots['mask']:#04x}, "
                                f"rebuilding {slots['rebuilding']}, counts {slots['counts']} ({name} "
