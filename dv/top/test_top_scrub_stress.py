@@ -367,6 +367,9 @@ SCRUB_LEAD = 3_000
 SCRUB_AFTER = 70
 LATE_STARTS = (0, 0, 10, 20, 30, 40)
 WALK_SETTLED = 100
+FIRING_BASKET = 1015
+SPOIL_AFTER_EVENT = 8
+REBUILD_HOLD = 300
 
 
 def release_universe(seed, targets):
@@ -386,6 +389,10 @@ def release_universe(seed, targets):
     def balance(members, cu):
         return cu * (P + 100) - sum(weight * reference[name] for name, weight, _ in members)
 
+    u.instrument("Z", 1, 5)
+    u.instrument("Y", 1, 6)
+    plan = u.basket(FIRING_BASKET, [("Z", 1, False)], "Y", 1, 0, BasketConfig(True, FIRE_AT, NEVER, 0))
+    plan.members1, plan.cash1, plan.cu1 = plan.members, 0, 1
     for number in targets:
         members = [("L", rng.randint(20_000, 40_000), True), ("N", rng.randint(20_000, 40_000), False),
                    ("M", -rng.randint(1, 40_000), rng.random() < 0.5)]
@@ -403,7 +410,8 @@ class SwapReleaseTest(ScrubTest):
     One target basket in every 32 is on the legs. Ahead of each target's pass an A copy on L or N is started and
     held after its quote, then let go a swept number of cycles later, so its slot is released at a different point
     of the pass each time. Committed ticks of M and E land in between. After each target's pass, once drained, the
-    basket must hold no slot bit, no rebuilding flag and the model's values on the new set.
+    basket must hold no slot bit, no rebuilding flag and the model's values on the new set. Once per swap, a trigger
+    held on the stream keeps a rebuild at its barrier while its set 1 word is rewritten, which must count RETRY.
     """
 
     seed = 1
@@ -534,6 +542,27 @@ class SwapReleaseTest(ScrubTest):
         if got != want:
             self.errors.append(f"{what} reads {got:#x} during the swap, loaded {want:#x}")
 
+    async def spoil_rebuild(self):
+        """Rewrites the set 1 word of the basket whose rebuild waits at its barrier behind a held trigger."""
+        host = self.env.host
+        u = self.universe
+        self.env.triggers.set_pause(itertools.repeat(True))
+        await self.frame([u.quote("Z", P + 2 * FIRE_AT, P + 2 * FIRE_AT + 100)], lanes=(2, 3), settle=REBUILD_HOLD)
+        number, is_open, swapping = await read_status(host)
+        held = bit(self.dut.m_trig_tvalid)
+        assert held == 1 and is_open and swapping, \
+            f"no rebuild held open behind the trigger: tvalid {held}, SCRUB_STATUS {(number, is_open, swapping)}"
+        word = self.scrub.baskets[1].get(number)
+        value = 0 if word is None else scrub_basket_word(word.cash, word.first, word.count)
+        await host.table(SCRUB_BASKET, OP_WRITE, number | (1 << 10), word=value)
+        await ClockCycles(self.dut.clk, BARRIER_RELEASE_AFTER)
+        self.env.triggers.set_pause(None)
+        await self.frame([u.quote("Z", P, P + 100)], lanes=(2, 3))
+        retries = await host.read(counter("RETRY"))
+        self.say(f"set 1 word of basket {number} rewritten while its rebuild was held, RETRY {retries}")
+        if retries != 1:
+            self.errors.append(f"RETRY counts {retries} after the rebuild of basket {number} was spoiled")
+
     async def scrub_after_swap(self, passes):
         """Scrub passes resume on the new set, and every target they reach must match without a correction."""
         host = self.env.host
@@ -574,7 +603,7 @@ class SwapReleaseTest(ScrubTest):
         self.scrub = u.scrub_tables()
         await self.fast_bring_up(u)
         # Open M before L and N, so that no basket meets its buy threshold on the way
-        await self.open_prices(["E", "M", "L", "N"])
+        await self.open_prices(["E", "M", "L", "N", "Y", "Z"])
         await host.write("IRQ_ENABLE", IRQ_SWAP_DONE)
         self.watch_status = self.watch(period=2)
         ctrl = CTRL_TRIGGER_ENABLE
@@ -590,6 +619,8 @@ class SwapReleaseTest(ScrubTest):
         for index, target in enumerate(self.targets):
             await self.event(index, target, rng)
             self.watchdog.progress()
+            if index == SPOIL_AFTER_EVENT:
+                await self.spoil_rebuild()
 
         # Wait for the swap to end
         while cycle_now() - start < 400_000:
@@ -630,13 +661,13 @@ class SwapReleaseTest(ScrubTest):
         self.say(f"committed trigger groups (tag, triggers): {committed}")
         counts = await self.counts()
         passes = counts.pop("PASS")
-        assert counts == {"CORRECT": 0, "RETRY": 0, "SWAP": 1, "ORDER": 0}, f"scrub counters {counts}"
+        assert counts == {"CORRECT": 0, "RETRY": 1, "SWAP": 1, "ORDER": 0}, f"scrub counters {counts}"
         assert passes >= passes_after + (SCRUB_AFTER if self.scrub_during else 0), f"PASS counts {passes}"
         irq = await host.read("IRQ_STATUS")
         assert irq & IRQ_SWAP_DONE and bit(self.dut.irq) == 1, f"IRQ_STATUS {irq:#x} without swap-done"
         assert len(self.missed) <= len(self.targets) // 4, f"the swap ran past {len(self.missed)} targets"
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
-        self.baskets_to_check = list(self.targets)
+        self.baskets_to_check = list(self.targets) + [FIRING_BASKET]
 
 
 @pyuvm.test()
