@@ -12,13 +12,14 @@ from bench import bit
 from env import cycle_now
 from model import BasketConfig, sorted_entries
 from model.state import Entry
-from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, IRQ_SCRUB_CORRECT, IRQ_SWAP_DONE, OP_READ, OP_WRITE,
-                  SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE)
+from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, IRQ_SCRUB_CORRECT, IRQ_SWAP_DONE,
+                  OP_READ, OP_WRITE, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE)
 from scenario import Universe
 from scrubbase import NEVER, ScrubTest, counter, pass_universe
 from scrubbing import read_slots, read_status, scrub_basket_word, scrub_entry_word
 from steps import P
 
+# Table window traffic
 SPARE_FIRST = 20_000
 SPARE_COUNT = 1_000
 ENTRY_BITS = 48
@@ -28,6 +29,25 @@ FIRE_AT = 5_000
 BARRIER_HOLD_AT = 1_000
 BARRIER_SPOIL_AT = 3_600
 BARRIER_RELEASE_AFTER = 200
+
+# Swap under slot releases
+SPEC_LEGS = ("L", "N")
+REFERENCE_OFFSET = 1250
+SPEC_HIGH = 8000
+COMMITTED_SPREAD = 300
+TARGET_STRIDE = 32
+HOLD_AFTER_START = 9
+DELAY_RANGE = 352
+DELAY_STEP = 11
+DRAIN_WAIT = 400
+READ_MARGIN = 80
+SCRUB_LEAD = 3_000
+SCRUB_AFTER = 70
+LATE_STARTS = (0, 0, 10, 20, 30, 40)
+WALK_SETTLED = 100
+FIRING_BASKET = 1015
+SPOIL_AFTER_EVENT = 8
+REBUILD_HOLD = 300
 
 
 def scrub_list_table(weight_set):
@@ -351,25 +371,6 @@ class ScrubTableAccessTest(ScrubTest):
         self.say(f"pass {number + 1} of basket {self.long_basket}: {what}, {cycle_now() - opened} cycles after the "
                  f"open was seen")
         await self.wait_retry(number + 1)
-
-
-SPEC_LEGS = ("L", "N")
-REFERENCE_OFFSET = 1250
-SPEC_HIGH = 8000
-COMMITTED_SPREAD = 300
-TARGET_STRIDE = 32
-HOLD_AFTER_START = 9
-DELAY_RANGE = 352
-DELAY_STEP = 11
-DRAIN_WAIT = 400
-READ_MARGIN = 80
-SCRUB_LEAD = 3_000
-SCRUB_AFTER = 70
-LATE_STARTS = (0, 0, 10, 20, 30, 40)
-WALK_SETTLED = 100
-FIRING_BASKET = 1015
-SPOIL_AFTER_EVENT = 8
-REBUILD_HOLD = 300
 
 
 def release_universe(seed, targets):
