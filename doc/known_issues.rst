@@ -103,6 +103,12 @@ Open design points
   being answered within 3 cycles of its issue and on a new use of a slot reaching a leg's speculation buffer no sooner
   than about 9 cycles after the release, which the pipeline depths give but no assertion checks. The leg pipeline
   model checks the rule without these timings.
+- The swap tests of ``top_scrub_stress`` see a slot only through the basket's slot mask, read while a frame is held
+  and at a drained point, because the ports do not show which slot a frame took or whether a pass read a speculative
+  value. The drain barrier usually waits for the held frame, so a release after the rebuild's check happens in only 4
+  to 8 of the 32 events of each seed. ``ScrubTableAccessTest`` expects exactly six retries, which takes the interface
+  description's list of spoiling commands as complete, and it assumes that a pass over its 1,604-entry list is still
+  reading 1,400 cycles after the open.
 - The bank bench releases slots while nothing is in flight, while a check waits for a stalled bank, and between a
   check's take and its apply. A release in the cycle a check is applied, and a release during a burst of updates, are
   not tested at the bank.
