@@ -74,7 +74,7 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
 PNR_UNITS ?= sng_ingress_parser sng_ab_tracker sng_frame_ctl sng_symbol_lookup sng_leg_state sng_fanout sng_xbar \
   sng_accum_bank sng_resolver sng_scrubber sng_nav_pub sng_regs
 
-.PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset
+.PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
 
 synth:
 	@$(call synth_run,sng_top,$(SYNTH_TOP_LIST),$(SYNTH_DIR)/sng_top)
@@ -88,10 +88,19 @@ pnr-unit:
 eq-unit:
 	@$(call eq_unit,$(UNIT))
 
-# Lay out and prove every unit, and fail at the end if one failed
-pnr:
-	@failed=""; $(foreach unit,$(PNR_UNITS),( $(call pnr_unit,$(unit)) && $(call eq_unit,$(unit)) ) || failed="$$failed $(unit)";) \
+# Lay out and prove every unit, and fail at the end if one failed. Each unit is a target of its own, so that
+# make -j2 pnr lays out two units at a time.
+PNR_STATUS_DIR = $(PNR_DIR)/status
+
+pnr: $(addprefix pnr-status-,$(PNR_UNITS))
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  grep -qx PASS $(PNR_STATUS_DIR)/$$unit 2>/dev/null || failed="$$failed $$unit"; done; \
 	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; echo "pnr: PASS"
+
+$(addprefix pnr-status-,$(PNR_UNITS)): pnr-status-%:
+	@mkdir -p $(PNR_STATUS_DIR) && rm -f $(PNR_STATUS_DIR)/$*
+	@if ( $(call pnr_unit,$*) && $(call eq_unit,$*) ); then echo PASS > $(PNR_STATUS_DIR)/$*; \
+	else echo FAIL > $(PNR_STATUS_DIR)/$*; fi
 
 # Gate-level runs on a synthesized netlist, with the kit's cell models and the macro models of dv/models. The
 # full design is the default; GATE_UNIT=sng_fanout runs the reset check on the fan-out engine's netlist instead.
