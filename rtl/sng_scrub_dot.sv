@@ -26,7 +26,7 @@ module sng_scrub_dot
     output scrub_sum_t                      result
 );
 
-  localparam int unsigned FETCH_DEPTH = 4;
+  localparam int unsigned FETCH_DEPTH = 8;
   localparam int unsigned FETCH_PTR_W = $clog2(FETCH_DEPTH);
   localparam int unsigned FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
   localparam int unsigned ROB_DEPTH = 8;
@@ -80,7 +80,9 @@ module sng_scrub_dot
 
   // Fetch the basket's entries from the list memory
   logic         [FETCH_COUNT_W-1:0] fetch_count_q;
-  logic                             fetch_inflight_q;
+  logic         [ LIST_LATENCY-1:0] fetch_inflight_q;
+  logic         [FETCH_COUNT_W-1:0] inflight_count_q;
+  logic                             fetch_arrive;
   logic         [  FETCH_PTR_W-1:0] fetch_wr_q;
   logic         [  FETCH_PTR_W-1:0] fetch_rd_q;
   scrub_entry_t                     fetch_q          [FETCH_DEPTH];
@@ -92,36 +94,45 @@ module sng_scrub_dot
   logic         [        LEG_W-1:0] head_leg;
 
   assign list_rd_valid = (state_q == DOT_RUN) && !stopping_q && (fetch_left_q != '0) &&
-      (32'(fetch_count_q) + 32'(fetch_inflight_q) < FETCH_DEPTH);
+      (32'(fetch_count_q) + 32'(inflight_count_q) < FETCH_DEPTH);
   assign fetch_take = list_rd_valid && list_rd_grant;
+  assign fetch_arrive = fetch_inflight_q[LIST_LATENCY-1];
+
+  // Follow each granted read until its word arrives
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_inflight_q <= '0;
+      inflight_count_q <= '0;
+    end else begin
+      fetch_inflight_q <= {fetch_inflight_q[LIST_LATENCY-2:0], fetch_take};
+      inflight_count_q <= inflight_count_q + FETCH_COUNT_W'(fetch_take) - FETCH_COUNT_W'(fetch_arrive);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_left_q     <= '0;
-      total_q          <= '0;
-      fetch_inflight_q <= 1'b0;
-      fetch_count_q    <= '0;
-      fetch_wr_q       <= '0;
-      fetch_rd_q       <= '0;
+      fetch_left_q  <= '0;
+      total_q       <= '0;
+      fetch_count_q <= '0;
+      fetch_wr_q    <= '0;
+      fetch_rd_q    <= '0;
     end else if (begin_run) begin
-      fetch_left_q     <= count;
-      total_q          <= count;
-      fetch_inflight_q <= 1'b0;
-      fetch_count_q    <= '0;
-      fetch_wr_q       <= '0;
-      fetch_rd_q       <= '0;
+      fetch_left_q  <= count;
+      total_q       <= count;
+      fetch_count_q <= '0;
+      fetch_wr_q    <= '0;
+      fetch_rd_q    <= '0;
     end else begin
       if (fetch_take) begin
         fetch_left_q <= fetch_left_q - 1'b1;
       end
-      fetch_inflight_q <= fetch_take;
-      if (fetch_inflight_q) begin
+      if (fetch_arrive) begin
         fetch_wr_q <= fetch_wr_q + 1'b1;
       end
       if (fetch_pop) begin
         fetch_rd_q <= fetch_rd_q + 1'b1;
       end
-      fetch_count_q <= fetch_count_q + FETCH_COUNT_W'(fetch_inflight_q) - FETCH_COUNT_W'(fetch_pop);
+      fetch_count_q <= fetch_count_q + FETCH_COUNT_W'(fetch_arrive) - FETCH_COUNT_W'(fetch_pop);
     end
   end
 
@@ -131,7 +142,7 @@ module sng_scrub_dot
     end else if (fetch_take) begin
       list_rd_addr <= list_rd_addr + 1'b1;
     end
-    if (fetch_inflight_q) begin
+    if (fetch_arrive) begin
       fetch_q[fetch_wr_q] <= list_rd_data;
     end
   end
@@ -363,7 +374,9 @@ module sng_scrub_dot
     side_q <= {side_q[MUL_STAGES-2:0], side_in};
   end
 
-  assign quiet = (&slice_empty) && !s0_valid_q && (side_valid_q == '0) && !offered_q;
+  // A stopped run also waits for its list reads, so none lands in the next run's queue
+  assign quiet = (&slice_empty) && !s0_valid_q && (side_valid_q == '0) && !offered_q &&
+      (inflight_count_q == '0);
 
   // Accumulate in two halves
   // The carry out of the low half enters the high half a cycle later, so no 80-bit chain is built. One idle

@@ -6,6 +6,10 @@ package sng_scrub_pkg;
 
   localparam int unsigned ACC_HALF_W = ACC_W / 2;
 
+  // List memory tree and the cycles from a list request to its read word
+  localparam int unsigned LIST_GROUPS = 16;
+  localparam int unsigned LIST_LATENCY = 5;
+
   // Recomputed row of one basket
   typedef struct packed {
     logic [ACC_W-1:0]                 nav_bid;

@@ -209,8 +209,9 @@ module sng_scrubber
     assign list_addr = host_list_use[set] ? host_req.addr[SCRUB_ADDR_W-1:0] : dot_list_addr;
 
     sng_ram_1rw #(
-        .DEPTH(SCRUB_ENTRIES),
-        .WIDTH(ENTRY_W)
+        .DEPTH (SCRUB_ENTRIES),
+        .WIDTH (ENTRY_W),
+        .GROUPS(LIST_GROUPS)
     ) u_list (
         .clk    (clk),
         .en     (list_en),
@@ -248,46 +249,56 @@ module sng_scrubber
 
   assign dot_list_data = scrub_entry_t'(list_rd_data[set_q]);
 
-  // Answer the host a cycle after the access
+  // Answer the host when a list read would arrive
+  // Every answer waits as long as a list read, so answers leave in the order of their commands. A basket word is
+  // carried beside them from the cycle after its read.
   typedef enum logic [1:0] {
     HOST_DATA_NONE,
     HOST_DATA_LIST,
     HOST_DATA_BASKET
   } host_data_e;
 
-  host_data_e       host_data_q;
-  logic       [0:0] host_data_set_q;
-  logic             host_error_q;
+  logic       [LIST_LATENCY-1:0]                    host_valid_q;
+  host_data_e [LIST_LATENCY-1:0]                    host_data_q;
+  logic       [LIST_LATENCY-1:0][              0:0] host_data_set_q;
+  logic       [LIST_LATENCY-1:0]                    host_error_q;
+  logic       [LIST_LATENCY-1:1][BASKET_WORD_W-1:0] host_basket_q;
+  host_data_e                                       host_data;
 
   // Ports are gated by the reset itself, because the flops behind them clear only at its first edge
   assign host.req_ready = rst_n && init_done;
 
+  always_comb begin
+    host_data = HOST_DATA_NONE;
+    if (host_take && !host_error && !host_write) begin
+      host_data = host_is_list ? HOST_DATA_LIST : HOST_DATA_BASKET;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      host.rsp_valid <= 1'b0;
-      host_data_q    <= HOST_DATA_NONE;
+      host_valid_q <= '0;
+      host_data_q  <= {LIST_LATENCY{HOST_DATA_NONE}};
     end else begin
-      host.rsp_valid <= host_take;
-      host_data_q    <= HOST_DATA_NONE;
-      if (host_take && !host_error && !host_write) begin
-        host_data_q <= host_is_list ? HOST_DATA_LIST : HOST_DATA_BASKET;
-      end
+      host_valid_q <= {host_valid_q[LIST_LATENCY-2:0], host_take};
+      host_data_q  <= {host_data_q[LIST_LATENCY-2:0], host_data};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (host_take) begin
-      host_error_q    <= host_error;
-      host_data_set_q <= host_set;
-    end
+    host_error_q    <= {host_error_q[LIST_LATENCY-2:0], host_error};
+    host_data_set_q <= {host_data_set_q[LIST_LATENCY-2:0], host_set};
+    host_basket_q   <= {host_basket_q[LIST_LATENCY-2:1], basket_rd_data[host_data_set_q[0]]};
   end
 
+  assign host.rsp_valid = host_valid_q[LIST_LATENCY-1];
+
   always_comb begin
-    host.rsp.error = host_error_q;
+    host.rsp.error = host_error_q[LIST_LATENCY-1];
     host.rsp.rdata = '0;
-    unique case (host_data_q)
-      HOST_DATA_LIST:   host.rsp.rdata = HOST_DATA_W'(list_rd_data[host_data_set_q]);
-      HOST_DATA_BASKET: host.rsp.rdata = HOST_DATA_W'(basket_rd_data[host_data_set_q]);
+    unique case (host_data_q[LIST_LATENCY-1])
+      HOST_DATA_LIST: host.rsp.rdata = HOST_DATA_W'(list_rd_data[host_data_set_q[LIST_LATENCY-1]]);
+      HOST_DATA_BASKET: host.rsp.rdata = HOST_DATA_W'(host_basket_q[LIST_LATENCY-1]);
       default: begin
       end
     endcase

@@ -848,9 +848,9 @@ async def test_reset_mid_scrub(dut):
             break
         assert waited < 3000, "table read never taken"
     dut.host_req_valid.value = 0
-    await RisingEdge(dut.clk)
+    await bench.wait_for(lambda: int(dut.host_rsp_valid.value), 8, "host response")
     rsp = HOST_RSP.unpack(int(dut.host_rsp_data.value))
-    assert int(dut.host_rsp_valid.value) and rsp["error"] == 0 and rsp["rdata"] == 0, "basket word survived reset"
+    assert rsp["error"] == 0 and rsp["rdata"] == 0, "basket word survived reset"
     log(dut, f"first table read taken {waited} cycles after reset")
     assert waited > BASKETS, "table read taken before the init sweep ended"
     await bench.wait_init()

@@ -2,6 +2,7 @@
 
 module sng_scrubber_chk
   import sng_pkg::*;
+  import sng_scrub_pkg::*;
 #(
     parameter bit SHADOW_EN = 1'b1
 ) (
@@ -30,10 +31,16 @@ module sng_scrubber_chk
     input logic      [        SLICES-1:0][3:0] leg_held,
     input logic      [        SLICES-1:0][3:0] leg_answered,
     input logic      [   SCRUB_LEN_W-1:0]      summed,
-    input logic      [   SCRUB_LEN_W-1:0]      total
+    input logic      [   SCRUB_LEN_W-1:0]      total,
+    input logic                                dot_start,
+    input logic                                fetch_take,
+    input logic                                fetch_arrive,
+    input logic      [               3:0]      fetch_count,
+    input logic      [               3:0]      fetch_inflight
 );
 
   localparam int unsigned ROB_DEPTH = 8;
+  localparam int unsigned FETCH_DEPTH = 8;
 
   default clocking @(posedge clk);
   endclocking
@@ -43,9 +50,19 @@ module sng_scrubber_chk
   a_host_after_init :
   assert property (host_req_ready |-> init_done);
   a_host_answer :
-  assert property (host_req_valid && host_req_ready |=> host_rsp_valid);
+  assert property (host_req_valid && host_req_ready |-> ##LIST_LATENCY host_rsp_valid);
   a_host_no_extra :
-  assert property (!(host_req_valid && host_req_ready) |=> !host_rsp_valid);
+  assert property (!(host_req_valid && host_req_ready) |-> ##LIST_LATENCY !host_rsp_valid);
+
+  // List fetch: each granted read lands once, a fixed time later, in a queue with room for it
+  a_fetch_arrive :
+  assert property (fetch_take |-> ##LIST_LATENCY fetch_arrive);
+  a_fetch_no_extra :
+  assert property (!fetch_take |-> ##LIST_LATENCY !fetch_arrive);
+  a_fetch_room :
+  assert property (32'(fetch_count) + 32'(fetch_inflight) <= FETCH_DEPTH);
+  a_fetch_empty_at_start :
+  assert property (dot_start |-> fetch_inflight == '0);
 
   // Pass commands, one at a time, each answered once by its own bank
   logic fix_waiting_q;
@@ -178,5 +195,10 @@ bind sng_scrubber sng_scrubber_chk #(
     .leg_held      (u_dot.held_q),
     .leg_answered  (u_dot.answered_q),
     .summed        (u_dot.summed_q),
-    .total         (u_dot.total_q)
+    .total         (u_dot.total_q),
+    .dot_start     (u_dot.begin_run),
+    .fetch_take    (u_dot.fetch_take),
+    .fetch_arrive  (u_dot.fetch_arrive),
+    .fetch_count   (u_dot.fetch_count_q),
+    .fetch_inflight(u_dot.inflight_count_q)
 );
