@@ -478,6 +478,10 @@ module sng_scrub_dot
   // Join the halves
   assign result.nav_bid = {bid_high_q, bid_low_q};
   assign result.nav_ask = {ask_high_q, ask_low_q};
-  assign result.slot_count = slot_count_q;
+
+  // Show a released slot's count as cleared in the cycle of its release
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    assign result.slot_count[slot] = slot_clear[slot] ? '0 : slot_count_q[slot];
+  end
 
 endmodule

@@ -167,21 +167,6 @@ module sng_scrubber
       .result       (sum)
   );
 
-  // Restart the counts of released slots
-  function automatic logic [SLOTS-1:0][SLOT_CNT_W-1:0] release_count(
-      input logic [SLOTS-1:0][SLOT_CNT_W-1:0] counts, input logic [SLOTS-1:0] clear);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (clear[slot]) begin
-        counts[slot] = '0;
-      end
-    end
-    return counts;
-  endfunction
-
-  logic [SLOTS-1:0][SLOT_CNT_W-1:0] cleared_count;
-
-  assign cleared_count = release_count(sum.slot_count, slot_clear);
-
   // Share the weight-set memories, host first
   logic [WEIGHT_SETS-1:0][      ENTRY_W-1:0] list_rd_data;
   logic [WEIGHT_SETS-1:0][BASKET_WORD_W-1:0] basket_rd_data;
@@ -642,7 +627,7 @@ module sng_scrubber
             fix_q.etf_scaled_ask <= sum.etf_scaled_ask;
             fix_q.etf_raw_bid    <= sum.etf_raw_bid;
             fix_q.etf_raw_ask    <= sum.etf_raw_ask;
-            fix_q.slot_count     <= swapping_q ? cleared_count : '0;
+            fix_q.slot_count     <= swapping_q ? sum.slot_count : '0;
             state_q              <= ST_SEND;
           end
         end
