@@ -1505,6 +1505,9 @@ basket's entries together, sorted by slice and then by local leg index, with eac
 that order is never checked and counts ``ORDER`` (see Scrubber and weight swap). Writing a basket's entries or its
 word while its pass is open aborts the pass, which then runs again.
 
+The scrubber answers a command to any of its tables 5 cycles after it takes the command, because its lists are read
+through registered stages next to their memory tiles. Commands are answered in the order they were taken.
+
 Indirection and channels
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
