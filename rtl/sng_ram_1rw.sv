@@ -117,6 +117,8 @@ module sng_ram_1rw #(
     localparam int unsigned GROUP_SEL_W = ADDR_W - GROUP_ADDR_W;
 
     // Register the request once
+    // The address, data and write enable load in every cycle, to keep the request's own enable off their path. Only
+    // the groups look at them, and only when req_en_q is set.
     logic              req_en_q;
     logic              req_we_q;
     logic [ADDR_W-1:0] req_addr_q;
@@ -127,12 +129,10 @@ module sng_ram_1rw #(
     logic              merge_read_q;
 
     always_ff @(posedge clk) begin
-      req_en_q <= en;
-      if (en) begin
-        req_we_q   <= we;
-        req_addr_q <= addr;
-        req_data_q <= wr_data;
-      end
+      req_en_q   <= en;
+      req_we_q   <= we;
+      req_addr_q <= addr;
+      req_data_q <= wr_data;
     end
 
     // Track a read through the tree
