@@ -374,6 +374,37 @@ async def test_corrupt_corrected(dut):
 
 
 @cocotb.test()
+async def test_long_list_rate(dut):
+    """A list of 64 entries is read one entry a cycle, as the fetch queue covers the list memory's latency."""
+    bench = await setup(dut, 19)
+    basket = bench.world.sets[0][5]
+    keys = {entry.key for entry in basket.entries}
+    while len(keys) < 64:
+        key = (bench.rng.randrange(4), bench.rng.randrange(2560))
+        if key in keys:
+            continue
+        keys.add(key)
+        bid, ask = random_price(bench.rng)
+        bench.world.legs.setdefault(key, Leg(bid, ask, True))
+        basket.entries.append(Entry(key[0], key[1], random_weight(bench.rng)))
+    basket.entries = in_list_order(basket.entries)
+    log(dut, f"basket 5 holds {len(basket.entries)} entries")
+
+    # Check the read rate of every pass over the long list
+    await bench.bring_up()
+    await bench.scrub_until(POPULATED + 2)
+    checks = [fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK and fix["basket"] == 5]
+    assert checks, "basket 5 was never checked"
+    for fix in checks:
+        assert fix["read_span"] == len(basket.entries), \
+            f"{len(basket.entries)} reads took {fix['read_span']} cycles"
+    log(dut, f"{len(checks)} passes of basket 5 read one entry a cycle")
+    counts = bench.counts()
+    assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"long list {counts}"
+    bench.check_rows(range(POPULATED), "after the long list")
+
+
+@cocotb.test()
 async def test_ticks_during_pass(dut):
     """Legs that tick during their basket's pass, with late walks, are captured: no retry, no false correction."""
     bench = await setup(dut, 13)
