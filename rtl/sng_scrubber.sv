@@ -322,6 +322,7 @@ module sng_scrubber
   logic                       swap_active_q;
   logic                       flipped_q;
   logic      [   BASKETS-1:0] set_sel_q;
+  logic                       basket_sel_q;
   logic      [INTERVAL_W-1:0] idle_q;
   logic      [    PASS_W-1:0] pass_q;
   logic                       pass_open_q;
@@ -484,6 +485,7 @@ module sng_scrubber
       swap_active_q <= 1'b0;
       flipped_q     <= 1'b0;
       set_sel_q     <= '0;
+      basket_sel_q  <= 1'b0;
       idle_q        <= '0;
       pass_q        <= '0;
       pass_open_q   <= 1'b0;
@@ -508,16 +510,18 @@ module sng_scrubber
       unique case (state_q)
         ST_IDLE: begin
           if (swap_active_q) begin
-            swapping_q <= 1'b1;
-            flipped_q  <= 1'b0;
-            basket_q   <= '0;
-            pass_q     <= pass_q + 1'b1;
-            state_q    <= ST_WORD;
+            swapping_q   <= 1'b1;
+            flipped_q    <= 1'b0;
+            basket_q     <= '0;
+            basket_sel_q <= set_sel_q[0];
+            pass_q       <= pass_q + 1'b1;
+            state_q      <= ST_WORD;
           end else if (scrub_go) begin
-            swapping_q <= 1'b0;
-            basket_q   <= scrub_next_q;
-            pass_q     <= pass_q + 1'b1;
-            state_q    <= ST_WORD;
+            swapping_q   <= 1'b0;
+            basket_q     <= scrub_next_q;
+            basket_sel_q <= set_sel_q[scrub_next_q];
+            pass_q       <= pass_q + 1'b1;
+            state_q      <= ST_WORD;
           end
         end
 
@@ -556,6 +560,7 @@ module sng_scrubber
                 pass_open_q <= 1'b1;
                 if (swapping_q && !flipped_q) begin
                   set_sel_q[basket_q] <= !set_sel_q[basket_q];
+                  basket_sel_q        <= !basket_sel_q;
                   flipped_q           <= 1'b1;
                 end
                 if (abort_q) begin
@@ -650,17 +655,20 @@ module sng_scrubber
           idle_q                <= '0;
           state_q               <= ST_IDLE;
         end else begin
-          basket_q  <= basket_q + 1'b1;
-          flipped_q <= 1'b0;
-          pass_q    <= pass_q + 1'b1;
-          state_q   <= ST_WORD;
+          basket_q     <= basket_q + 1'b1;
+          basket_sel_q <= set_sel_q[basket_q+1'b1];
+          flipped_q    <= 1'b0;
+          pass_q       <= pass_q + 1'b1;
+          state_q      <= ST_WORD;
         end
       end
     end
   end
 
   // Read the new set from the open onwards, before the basket's bit has flipped
-  assign set_q = SHADOW_EN ? (set_sel_q[basket_q] ^ (swapping_q && !flipped_q)) : 1'b0;
+  // The basket's set bit is kept in basket_sel_q, loaded with each new basket, to keep the 1,024-way select of
+  // set_sel_q off the paths through the memories.
+  assign set_q = SHADOW_EN ? (basket_sel_q ^ (swapping_q && !flipped_q)) : 1'b0;
 
   // Drive the weight-set bits and the status
   if (SHADOW_EN) begin : g_shadow

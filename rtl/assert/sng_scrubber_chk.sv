@@ -21,6 +21,8 @@ module sng_scrubber_chk
     input logic                                pass_open,
     input logic      [        PASS_W-1:0]      pass,
     input logic      [       BASKETS-1:0]      set_sel,
+    input logic      [      BASKET_W-1:0]      basket,
+    input logic                                basket_sel,
     input logic                                swap_active,
     input logic                                barrier_clear,
     input logic      [EV_SCRUB_COUNT-1:0]      events,
@@ -118,6 +120,8 @@ module sng_scrubber_chk
   // Weight sets move only when a swap pass has opened
   a_set_moves_on_open :
   assert property (!$stable(set_sel) |-> $past(fix_answer && (fix.op == FIX_OPEN) && fix.swap));
+  a_basket_sel :
+  assert property (basket_sel == set_sel[basket]);
   a_set_one_basket :
   assert property (!$stable(set_sel) |-> $onehot(set_sel ^ $past(set_sel)));
   if (!SHADOW_EN) begin : g_no_shadow
@@ -185,6 +189,8 @@ bind sng_scrubber sng_scrubber_chk #(
     .pass_open     (pass_open_q),
     .pass          (pass_q),
     .set_sel       (wset.set_sel),
+    .basket        (basket_q),
+    .basket_sel    (basket_sel_q),
     .swap_active   (wset.swap_active),
     .barrier_clear (barrier_clear),
     .events        (events),
