@@ -398,7 +398,7 @@ async def test_long_list_rate(dut):
     for fix in checks:
         assert fix["read_span"] == len(basket.entries), \
             f"{len(basket.entries)} reads took {fix['read_span']} cycles"
-    log(dut, f"{len(checks)} passes of basket 5 read one entry a cycle")
+    log(dut, f"basket 5 read one entry a cycle in each of its {len(checks)} checked passes")
     counts = bench.counts()
     assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"long list {counts}"
     bench.check_rows(range(POPULATED), "after the long list")
