@@ -31,3 +31,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # Let pins take every track, because the NAV publisher's 6,344 ports need more places than every second track
 # gives on the edge of its small core
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair hold with a margin in the scrubber. Its list tiles take their inputs from registers placed right beside
+# them, and detailed routing can leave a few of those short paths just under the tile's hold time.
+ifeq ($(UNIT),sng_scrubber)
+export HOLD_SLACK_MARGIN = 25
+endif
