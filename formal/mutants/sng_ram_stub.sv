@@ -4,6 +4,7 @@
 module sng_ram_1rw #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 64,
+    parameter int unsigned GROUPS = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
