@@ -167,21 +167,6 @@ module sng_scrubber
       .result       (sum)
   );
 
-  // Restart the counts of released slots
-  function automatic logic [SLOTS-1:0][SLOT_CNT_W-1:0] release_count(
-      input logic [SLOTS-1:0][SLOT_CNT_W-1:0] counts, input logic [SLOTS-1:0] clear);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (clear[slot]) begin
-        counts[slot] = '0;
-      end
-    end
-    return counts;
-  endfunction
-
-  logic [SLOTS-1:0][SLOT_CNT_W-1:0] cleared_count;
-
-  assign cleared_count = release_count(sum.slot_count, slot_clear);
-
   // Share the weight-set memories, host first
   logic [WEIGHT_SETS-1:0][      ENTRY_W-1:0] list_rd_data;
   logic [WEIGHT_SETS-1:0][BASKET_WORD_W-1:0] basket_rd_data;
@@ -209,8 +194,9 @@ module sng_scrubber
     assign list_addr = host_list_use[set] ? host_req.addr[SCRUB_ADDR_W-1:0] : dot_list_addr;
 
     sng_ram_1rw #(
-        .DEPTH(SCRUB_ENTRIES),
-        .WIDTH(ENTRY_W)
+        .DEPTH (SCRUB_ENTRIES),
+        .WIDTH (ENTRY_W),
+        .GROUPS(LIST_GROUPS)
     ) u_list (
         .clk    (clk),
         .en     (list_en),
@@ -248,46 +234,56 @@ module sng_scrubber
 
   assign dot_list_data = scrub_entry_t'(list_rd_data[set_q]);
 
-  // Answer the host a cycle after the access
+  // Answer the host when a list read would arrive
+  // Every answer waits as long as a list read, so answers leave in the order of their commands. A basket word is
+  // carried beside them from the cycle after its read.
   typedef enum logic [1:0] {
     HOST_DATA_NONE,
     HOST_DATA_LIST,
     HOST_DATA_BASKET
   } host_data_e;
 
-  host_data_e       host_data_q;
-  logic       [0:0] host_data_set_q;
-  logic             host_error_q;
+  logic       [LIST_LATENCY-1:0]                    host_valid_q;
+  host_data_e [LIST_LATENCY-1:0]                    host_data_q;
+  logic       [LIST_LATENCY-1:0][              0:0] host_data_set_q;
+  logic       [LIST_LATENCY-1:0]                    host_error_q;
+  logic       [LIST_LATENCY-1:1][BASKET_WORD_W-1:0] host_basket_q;
+  host_data_e                                       host_data;
 
   // Ports are gated by the reset itself, because the flops behind them clear only at its first edge
   assign host.req_ready = rst_n && init_done;
 
+  always_comb begin
+    host_data = HOST_DATA_NONE;
+    if (host_take && !host_error && !host_write) begin
+      host_data = host_is_list ? HOST_DATA_LIST : HOST_DATA_BASKET;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      host.rsp_valid <= 1'b0;
-      host_data_q    <= HOST_DATA_NONE;
+      host_valid_q <= '0;
+      host_data_q  <= {LIST_LATENCY{HOST_DATA_NONE}};
     end else begin
-      host.rsp_valid <= host_take;
-      host_data_q    <= HOST_DATA_NONE;
-      if (host_take && !host_error && !host_write) begin
-        host_data_q <= host_is_list ? HOST_DATA_LIST : HOST_DATA_BASKET;
-      end
+      host_valid_q <= {host_valid_q[LIST_LATENCY-2:0], host_take};
+      host_data_q  <= {host_data_q[LIST_LATENCY-2:0], host_data};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (host_take) begin
-      host_error_q    <= host_error;
-      host_data_set_q <= host_set;
-    end
+    host_error_q    <= {host_error_q[LIST_LATENCY-2:0], host_error};
+    host_data_set_q <= {host_data_set_q[LIST_LATENCY-2:0], host_set};
+    host_basket_q   <= {host_basket_q[LIST_LATENCY-2:1], basket_rd_data[host_data_set_q[0]]};
   end
 
+  assign host.rsp_valid = host_valid_q[LIST_LATENCY-1];
+
   always_comb begin
-    host.rsp.error = host_error_q;
+    host.rsp.error = host_error_q[LIST_LATENCY-1];
     host.rsp.rdata = '0;
-    unique case (host_data_q)
-      HOST_DATA_LIST:   host.rsp.rdata = HOST_DATA_W'(list_rd_data[host_data_set_q]);
-      HOST_DATA_BASKET: host.rsp.rdata = HOST_DATA_W'(basket_rd_data[host_data_set_q]);
+    unique case (host_data_q[LIST_LATENCY-1])
+      HOST_DATA_LIST: host.rsp.rdata = HOST_DATA_W'(list_rd_data[host_data_set_q[LIST_LATENCY-1]]);
+      HOST_DATA_BASKET: host.rsp.rdata = HOST_DATA_W'(host_basket_q[LIST_LATENCY-1]);
       default: begin
       end
     endcase
@@ -326,6 +322,7 @@ module sng_scrubber
   logic                       swap_active_q;
   logic                       flipped_q;
   logic      [   BASKETS-1:0] set_sel_q;
+  logic                       basket_sel_q;
   logic      [INTERVAL_W-1:0] idle_q;
   logic      [    PASS_W-1:0] pass_q;
   logic                       pass_open_q;
@@ -488,6 +485,7 @@ module sng_scrubber
       swap_active_q <= 1'b0;
       flipped_q     <= 1'b0;
       set_sel_q     <= '0;
+      basket_sel_q  <= 1'b0;
       idle_q        <= '0;
       pass_q        <= '0;
       pass_open_q   <= 1'b0;
@@ -512,16 +510,18 @@ module sng_scrubber
       unique case (state_q)
         ST_IDLE: begin
           if (swap_active_q) begin
-            swapping_q <= 1'b1;
-            flipped_q  <= 1'b0;
-            basket_q   <= '0;
-            pass_q     <= pass_q + 1'b1;
-            state_q    <= ST_WORD;
+            swapping_q   <= 1'b1;
+            flipped_q    <= 1'b0;
+            basket_q     <= '0;
+            basket_sel_q <= set_sel_q[0];
+            pass_q       <= pass_q + 1'b1;
+            state_q      <= ST_WORD;
           end else if (scrub_go) begin
-            swapping_q <= 1'b0;
-            basket_q   <= scrub_next_q;
-            pass_q     <= pass_q + 1'b1;
-            state_q    <= ST_WORD;
+            swapping_q   <= 1'b0;
+            basket_q     <= scrub_next_q;
+            basket_sel_q <= set_sel_q[scrub_next_q];
+            pass_q       <= pass_q + 1'b1;
+            state_q      <= ST_WORD;
           end
         end
 
@@ -560,6 +560,7 @@ module sng_scrubber
                 pass_open_q <= 1'b1;
                 if (swapping_q && !flipped_q) begin
                   set_sel_q[basket_q] <= !set_sel_q[basket_q];
+                  basket_sel_q        <= !basket_sel_q;
                   flipped_q           <= 1'b1;
                 end
                 if (abort_q) begin
@@ -631,7 +632,7 @@ module sng_scrubber
             fix_q.etf_scaled_ask <= sum.etf_scaled_ask;
             fix_q.etf_raw_bid    <= sum.etf_raw_bid;
             fix_q.etf_raw_ask    <= sum.etf_raw_ask;
-            fix_q.slot_count     <= swapping_q ? cleared_count : '0;
+            fix_q.slot_count     <= swapping_q ? sum.slot_count : '0;
             state_q              <= ST_SEND;
           end
         end
@@ -654,17 +655,20 @@ module sng_scrubber
           idle_q                <= '0;
           state_q               <= ST_IDLE;
         end else begin
-          basket_q  <= basket_q + 1'b1;
-          flipped_q <= 1'b0;
-          pass_q    <= pass_q + 1'b1;
-          state_q   <= ST_WORD;
+          basket_q     <= basket_q + 1'b1;
+          basket_sel_q <= set_sel_q[basket_q+1'b1];
+          flipped_q    <= 1'b0;
+          pass_q       <= pass_q + 1'b1;
+          state_q      <= ST_WORD;
         end
       end
     end
   end
 
   // Read the new set from the open onwards, before the basket's bit has flipped
-  assign set_q = SHADOW_EN ? (set_sel_q[basket_q] ^ (swapping_q && !flipped_q)) : 1'b0;
+  // The basket's set bit is kept in basket_sel_q, loaded with each new basket, to keep the 1,024-way select of
+  // set_sel_q off the paths through the memories.
+  assign set_q = SHADOW_EN ? (basket_sel_q ^ (swapping_q && !flipped_q)) : 1'b0;
 
   // Drive the weight-set bits and the status
   if (SHADOW_EN) begin : g_shadow

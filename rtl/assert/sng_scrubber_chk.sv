@@ -2,6 +2,7 @@
 
 module sng_scrubber_chk
   import sng_pkg::*;
+  import sng_scrub_pkg::*;
 #(
     parameter bit SHADOW_EN = 1'b1
 ) (
@@ -20,6 +21,8 @@ module sng_scrubber_chk
     input logic                                pass_open,
     input logic      [        PASS_W-1:0]      pass,
     input logic      [       BASKETS-1:0]      set_sel,
+    input logic      [      BASKET_W-1:0]      basket,
+    input logic                                basket_sel,
     input logic                                swap_active,
     input logic                                barrier_clear,
     input logic      [EV_SCRUB_COUNT-1:0]      events,
@@ -30,10 +33,16 @@ module sng_scrubber_chk
     input logic      [        SLICES-1:0][3:0] leg_held,
     input logic      [        SLICES-1:0][3:0] leg_answered,
     input logic      [   SCRUB_LEN_W-1:0]      summed,
-    input logic      [   SCRUB_LEN_W-1:0]      total
+    input logic      [   SCRUB_LEN_W-1:0]      total,
+    input logic                                dot_start,
+    input logic                                fetch_take,
+    input logic                                fetch_arrive,
+    input logic      [               3:0]      fetch_count,
+    input logic      [               3:0]      fetch_inflight
 );
 
   localparam int unsigned ROB_DEPTH = 8;
+  localparam int unsigned FETCH_DEPTH = 8;
 
   default clocking @(posedge clk);
   endclocking
@@ -43,9 +52,19 @@ module sng_scrubber_chk
   a_host_after_init :
   assert property (host_req_ready |-> init_done);
   a_host_answer :
-  assert property (host_req_valid && host_req_ready |=> host_rsp_valid);
+  assert property (host_req_valid && host_req_ready |-> ##LIST_LATENCY host_rsp_valid);
   a_host_no_extra :
-  assert property (!(host_req_valid && host_req_ready) |=> !host_rsp_valid);
+  assert property (!(host_req_valid && host_req_ready) |-> ##LIST_LATENCY !host_rsp_valid);
+
+  // List fetch: each granted read lands once, a fixed time later, in a queue with room for it
+  a_fetch_arrive :
+  assert property (fetch_take |-> ##LIST_LATENCY fetch_arrive);
+  a_fetch_no_extra :
+  assert property (!fetch_take |-> ##LIST_LATENCY !fetch_arrive);
+  a_fetch_room :
+  assert property (32'(fetch_count) + 32'(fetch_inflight) <= FETCH_DEPTH);
+  a_fetch_empty_at_start :
+  assert property (dot_start |-> fetch_inflight == '0);
 
   // Pass commands, one at a time, each answered once by its own bank
   logic fix_waiting_q;
@@ -101,6 +120,8 @@ module sng_scrubber_chk
   // Weight sets move only when a swap pass has opened
   a_set_moves_on_open :
   assert property (!$stable(set_sel) |-> $past(fix_answer && (fix.op == FIX_OPEN) && fix.swap));
+  a_basket_sel :
+  assert property (basket_sel == set_sel[basket]);
   a_set_one_basket :
   assert property (!$stable(set_sel) |-> $onehot(set_sel ^ $past(set_sel)));
   if (!SHADOW_EN) begin : g_no_shadow
@@ -168,6 +189,8 @@ bind sng_scrubber sng_scrubber_chk #(
     .pass_open     (pass_open_q),
     .pass          (pass_q),
     .set_sel       (wset.set_sel),
+    .basket        (basket_q),
+    .basket_sel    (basket_sel_q),
     .swap_active   (wset.swap_active),
     .barrier_clear (barrier_clear),
     .events        (events),
@@ -178,5 +201,10 @@ bind sng_scrubber sng_scrubber_chk #(
     .leg_held      (u_dot.held_q),
     .leg_answered  (u_dot.answered_q),
     .summed        (u_dot.summed_q),
-    .total         (u_dot.total_q)
+    .total         (u_dot.total_q),
+    .dot_start     (u_dot.begin_run),
+    .fetch_take    (u_dot.fetch_take),
+    .fetch_arrive  (u_dot.fetch_arrive),
+    .fetch_count   (u_dot.fetch_count_q),
+    .fetch_inflight(u_dot.inflight_count_q)
 );
