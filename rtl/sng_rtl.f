@@ -10,6 +10,7 @@ rtl/sng_wset_if.sv
 rtl/sng_fix_if.sv
 rtl/sng_table_note_if.sv
 rtl/sng_ram_1rw.sv
+rtl/sng_ram_1rw_tree.sv
 rtl/sng_ram_1r1w.sv
 rtl/sng_fifo.sv
 rtl/sng_frame_ctl_pkg.sv

@@ -193,12 +193,13 @@ module sng_scrubber
     assign list_en   = host_list_use[set] || (dot_list_grant && (32'(set_q) == set));
     assign list_addr = host_list_use[set] ? host_req.addr[SCRUB_ADDR_W-1:0] : dot_list_addr;
 
-    sng_ram_1rw #(
+    sng_ram_1rw_tree #(
         .DEPTH (SCRUB_ENTRIES),
         .WIDTH (ENTRY_W),
         .GROUPS(LIST_GROUPS)
     ) u_list (
         .clk    (clk),
+        .rst_n  (rst_n),
         .en     (list_en),
         .we     (host_list_use[set] && host_write),
         .addr   (list_addr),

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-RAM_MODULES = ("sng_ram_1rw", "sng_ram_1r1w")
+RAM_MODULES = ("sng_ram_1rw", "sng_ram_1rw_tree", "sng_ram_1r1w")
 
 
 @dataclass
