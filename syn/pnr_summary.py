@@ -72,12 +72,15 @@ def main():
     area = field(final, "finish__design__instance__area", final_path)
     core = field(final, "finish__design__core__area", final_path)
     drc = int(field(route, "detailedroute__route__drc_errors", route_path))
+    slew = int(field(final, "finish__timing__drv__max_slew", final_path))
+    cap = int(field(final, "finish__timing__drv__max_cap", final_path))
     nets, unrouted = unrouted_nets(results[0] / "6_final.def")
 
     print(f"pnr summary: {work.name}")
     print(f"pnr summary:   worst setup slack {setup:.1f} ps, worst hold slack {hold:.1f} ps (WC and BC)")
     print(f"pnr summary:   {cells} standard cells, {macros} macros, {area:.0f} um2 in a core of {core:.0f} um2")
     print(f"pnr summary:   {nets} nets, {len(unrouted)} unrouted, {drc} router DRC violations")
+    print(f"pnr summary:   {slew} pins over the slew limit, {cap} over the capacitance limit (reported, not judged)")
 
     problems = []
     if setup < 0:
