@@ -77,6 +77,8 @@ class BankBench:
         self.release_request = 0
         self.release_plan = {}
         self.release_at_take = 0
+        self.release_after_check = None
+        self.release_early = {}
         self.release_cycle = None
         self.check_taken = None
         self.check_offered = None
@@ -170,6 +172,8 @@ class BankBench:
             # Take handshakes in acceptance order
             taken = [channel for channel in (self.upd, self.fix, self.bg) if channel.taken()]
             self.check(len(taken) <= 1, "two inputs taken in one cycle")
+            if taken:
+                self.release_ahead()
             if self.upd.taken():
                 item = self.upd.current
                 self.expected_evals.append((self.model.update(item), self.cycle, item["order"]["epoch"]))
@@ -192,6 +196,12 @@ class BankBench:
                     # Release in the cycle between the take and the apply
                     release |= self.release_at_take
                     self.release_at_take = 0
+                    # Plan a release a given number of cycles after the take
+                    if self.release_after_check is not None:
+                        slots, offset = self.release_after_check
+                        self.release_after_check = None
+                        self.release_plan[self.cycle + offset] = self.release_plan.get(self.cycle + offset, 0) | slots
+                        self.release_ahead()
                 if release:
                     self.model.release(release, self.cycle)
                     self.release_cycle = self.cycle
@@ -240,7 +250,7 @@ class BankBench:
                 self.model.release(self.release_request, self.cycle)
                 self.release_cycle = self.cycle
                 self.release_request = 0
-            dut.slot_release.value = release
+            dut.slot_release.value = release | self.release_early.pop(self.cycle, 0)
 
             # Drive the next cycle
             self.upd.drive(self.rng, self.cycle, allowed=not self.release_request)
@@ -251,6 +261,15 @@ class BankBench:
             dut.eval_ready.value = int(self.rng.random() < self.eval_ready_rate)
             dut.epoch.value = self.epoch
 
+    def release_ahead(self):
+        """Model the planned releases that come before an operation taken now. The bank applies an operation in the
+        cycle after its take, and a release counts for every operation applied in its own cycle or later."""
+        for cycle in sorted(cycle for cycle in self.release_plan if cycle <= self.cycle + 1):
+            slots = self.release_plan.pop(cycle)
+            self.model.release(slots, cycle)
+            self.release_cycle = cycle
+            self.release_early[cycle] = self.release_early.get(cycle, 0) | slots
+
     def busy_inputs(self):
         return any(channel.queue or channel.current is not None for channel in (self.upd, self.fix, self.bg))
 
@@ -258,7 +277,7 @@ class BankBench:
         start = self.cycle
         self.last_progress = self.cycle
         while self.busy_inputs() or self.expected_evals or self.expected_rsps or self.expected_dones \
-                or self.release_request or self.release_plan:
+                or self.release_request or self.release_plan or self.release_early:
             await RisingEdge(self.dut.clk)
             if self.cycle - self.last_progress > WATCHDOG:
                 raise AssertionError(f"{label}: no progress for {WATCHDOG} cycles")
@@ -1037,5 +1056,138 @@ async def test_swap_release_window(dut):
         assert distance in distances, f"no check {distance} cycles after a release, saw {sorted(set(distances))}"
     assert min(distances) < RELEASE_WINDOW and max(distances) > RELEASE_WINDOW + 1, f"distances {distances}"
     log(dut, f"offer distances {sorted(set(distances))}, held checks applied {held_gaps} cycles after the release")
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_release_at_check_apply(dut):
+    """A swap check drops a released slot's read count for a release in the cycle it is applied, as for one at its
+    take, and keeps the count for a release in the cycle after, with updates of other slots flowing around both."""
+    bench = await start(dut, 131)
+    rng = bench.rng
+    row_index = 94
+    basket = basket_of(row_index)
+    others = (row_index + 1, row_index + 2)
+    slot = 4
+    kept = 1
+    given = {slot: 3, kept: 2}
+    counts = [0] * SLOTS
+    for target, count in given.items():
+        counts[target] = count
+    names = {0: "take", 1: "apply", 2: "cycle after the apply"}
+
+    for rnd in range(12):
+        number = rnd % 16
+        offset = rnd % 3
+        traffic = rnd % 2 == 1
+
+        # Give the other rows the slot's mask bit, so that the release shows in their evaluations
+        for row in others:
+            bench.upd.queue.append(random_update(rng, basket_of(row), spec=True, slot=slot, big=False))
+        await swap_round_start(bench, basket, number, (slot, kept))
+
+        # Send the check, alone or among updates of other slots, and release the slot relative to its take
+        bench.release_after_check = (1 << slot, offset)
+        values = copy.deepcopy(bench.model.rows[row_index])
+        if traffic:
+            for index in range(16):
+                bench.upd.queue.append(random_update(rng, basket_of(others[index % 2]), spec=True,
+                                                     slot=rng.choice((0, 2, 3, 6)), big=False))
+        bench.fix.queue.append(check_pass(basket, number, values, swap=1, counts=counts))
+        bench.bg.queue.append({"op": BG_READ, "row": row_index})
+        await bench.drain(f"round {rnd}: swap check, release at the {names[offset]}")
+
+        # Compare with the rule
+        applied = bench.check_taken + 1
+        assert bench.release_cycle == bench.check_taken + offset, f"round {rnd}: release in cycle " \
+            f"{bench.release_cycle}, check taken in cycle {bench.check_taken}"
+        dropped = bench.release_cycle <= applied
+        row = bench.model.rows[row_index]
+        expected = 0 if dropped else given[slot] + 1
+        log(dut, f"round {rnd}: release at the {names[offset]}{' among updates' if traffic else ''}, "
+                 f"count {row.counts[slot]}, mask {row.mask:08b}")
+        assert row.counts[slot] == expected, f"round {rnd}: count {row.counts[slot]}, expected {expected}"
+        assert not (row.mask >> slot) & 1, f"round {rnd}: mask {row.mask:08b} keeps the released slot"
+        assert row.counts[kept] == given[kept] + 1, f"round {rnd}: kept slot count {row.counts[kept]}"
+        assert (row.mask >> kept) & 1, f"round {rnd}: mask {row.mask:08b} lost the kept slot"
+        bench.release_request = (1 << slot) | (1 << kept)
+        await bench.drain(f"round {rnd}: final release")
+        for _ in range(RELEASE_WINDOW + 2):
+            await RisingEdge(dut.clk)
+    for row in (row_index,) + others:
+        bench.bg.queue.append({"op": BG_READ, "row": row})
+    await bench.read_all("final read")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_release_during_update_burst(dut):
+    """A slot released in the middle of a burst of speculative updates, marked and unmarked, restarts its count and
+    capture change from the first update applied after the release."""
+    bench = await start(dut, 137)
+    rng = bench.rng
+    row_index = 100
+    basket = basket_of(row_index)
+    rows = (row_index, row_index + 1, row_index + 2)
+    slot = 3
+    kept = 6
+    burst_length = 32
+    near_release = []
+
+    for rnd in range(16):
+        number = rnd % 16
+        swap = int(rnd % 4 != 3)
+        position = 4 + (rnd * 7) % (burst_length - 8)
+        plan = {}
+        near_release.append(0)
+
+        bench.fix.queue.append(open_pass(basket, number, swap=swap))
+        await bench.drain(f"round {rnd}: open")
+
+        # Build each update as it is offered. An update offered in cycle c is taken at c + 1 and applied at c + 2,
+        # so the released slot stays out of the bank pipeline in the cycle of its release.
+        def burst_update(index, number=number, plan=plan, position=position):
+            def build():
+                offered = bench.cycle
+                if index == 0:
+                    plan["release"] = offered + 1 + position
+                    bench.release_plan[plan["release"]] = 1 << slot
+                release = plan["release"]
+                choices = (slot, slot, kept, 0, 5)
+                if release - 2 <= offered <= release:
+                    choices = (kept, 0, 5)
+                    near_release[-1] += 1
+                target = rng.choice(rows)
+                mark = marked(number) if target == row_index and rng.random() < 0.8 else None
+                kind = rng.choice((UPD_TICK, UPD_TICK, UPD_TICK, UPD_UNDO, UPD_STATUS))
+                update = random_update(rng, basket_of(target), kind=kind, spec=True, slot=rng.choice(choices),
+                                       big=False, etf=rng.random() < 0.1, mark=mark)
+                update["slot_first"] = int(rng.random() < 0.8)
+                return update
+            return build
+
+        first_take = len(bench.upd_cycles)
+        bench.upd.queue.extend(burst_update(index) for index in range(burst_length))
+        await bench.drain(f"round {rnd}: burst with a release after {position} updates")
+        taken = bench.upd_cycles[first_take:]
+        release = plan["release"]
+        assert taken == list(range(taken[0], taken[0] + burst_length)), f"round {rnd}: burst taken at {taken}"
+        assert taken[0] + 2 <= release <= taken[-1] - 2, f"round {rnd}: release in cycle {release}, burst " \
+            f"taken from {taken[0]} to {taken[-1]}"
+        assert near_release[-1] == 3, f"round {rnd}: {near_release[-1]} updates offered next to the release"
+
+        # Close the pass
+        counts = [rng.randrange(4) if swap else 0 for _ in range(SLOTS)]
+        values = copy.deepcopy(bench.model.rows[row_index])
+        bench.fix.queue.append(check_pass(basket, number, values, swap=swap, counts=counts))
+        for target in rows:
+            bench.bg.queue.append({"op": BG_READ, "row": target})
+        await bench.drain(f"round {rnd}: check")
+        row = bench.model.rows[row_index]
+        log(dut, f"round {rnd}: release in cycle {release} after {release - taken[0]} updates, check offered "
+                 f"{bench.check_offered - release} cycles later, counts {row.counts}, mask {row.mask:08b}")
+        bench.release_request = (1 << slot) | (1 << kept) | 1 | (1 << 5)
+        await bench.drain(f"round {rnd}: final release")
     await bench.read_all("final read")
     bench.running = False
