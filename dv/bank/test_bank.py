@@ -10,8 +10,8 @@ from cocotb.triggers import RisingEdge
 
 from bank_model import BankModel, BANKS, RELEASE_WINDOW, ROWS, apply_update
 from bank_types import (ACC_BITS, BG_INIT, BG_READ, BG_REQ, BG_RSP, COV_BITS, CRIT_BITS, EVAL, FIX, FIX_ABORT,
-                        FIX_CHECK, FIX_DONE, FIX_OPEN, SLOT_COUNT_BITS, SLOTS, UPD, UPD_STATUS, UPD_TICK, UPD_UNDO,
-                        nav_value, pack_slot_counts, slot_counts, to_signed, to_unsigned)
+                        FIX_CHECK, FIX_DONE, FIX_OPEN, SLOT_COUNT_BITS, SLOT_SPEC, SLOTS, UPD, UPD_STATUS, UPD_TICK,
+                        UPD_UNDO, nav_value, pack_slot_counts, slot_counts, to_signed, to_unsigned)
 
 BANK = 3
 WATCHDOG = 2000
@@ -92,7 +92,8 @@ class BankBench:
             channel.valid.value = 0
         dut.eval_ready.value = 1
         dut.slot_release.value = 0
-        dut.slot_state.value = 0
+        # Every slot is in use, which the bank's checker needs for updates that count for a slot
+        dut.slot_state.value = sum(SLOT_SPEC << (2 * slot) for slot in range(SLOTS))
         dut.epoch.value = self.epoch
         for _ in range(cycles):
             await RisingEdge(dut.clk)

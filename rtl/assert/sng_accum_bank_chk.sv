@@ -5,26 +5,31 @@ module sng_accum_bank_chk
 #(
     parameter int unsigned BANK = 0
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     init_done,
-    input logic                     upd_take,
-    // Only the basket, kind and mark are checked
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_done,
+    input logic                       upd_take,
+    // Only the basket, kind, slot and mark are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input upd_t                     upd,
-    input logic                     fix_take,
-    input fix_t                     fix,
+    input upd_t                       upd,
+    input logic                       fix_take,
+    input fix_t                       fix,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                     fix_done_valid,
-    input fix_done_t                fix_done,
-    input logic                     capture,
-    input logic      [   SLOTS-1:0] slot_release,
-    input logic      [BASKET_W-1:0] capture_basket,
-    input logic                     bg_take,
-    input logic                     bg_rsp_valid,
-    input logic                     eval_valid,
-    input logic                     eval_ready,
-    input eval_t                    eval
+    input logic                       fix_done_valid,
+    input fix_done_t                  fix_done,
+    input logic                       capture,
+    input logic        [   SLOTS-1:0] slot_release,
+    input slot_state_e [   SLOTS-1:0] slot_state,
+    input logic                       stage0_counts,
+    input logic        [  SLOT_W-1:0] stage0_slot,
+    input logic                       stage1_counts,
+    input logic        [  SLOT_W-1:0] stage1_slot,
+    input logic        [BASKET_W-1:0] capture_basket,
+    input logic                       bg_take,
+    input logic                       bg_rsp_valid,
+    input logic                       eval_valid,
+    input logic                       eval_ready,
+    input eval_t                      eval
 );
 
   localparam int unsigned DEPTH = 4;
@@ -153,6 +158,48 @@ module sng_accum_bank_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     (open_q && (slot_release != '0)) ##[1:8] (fix_done_valid && fix_done.op == FIX_CHECK));
 
+  // A released slot restarts its counts in the cycle of its release, so no update that counts for the slot
+  // may be in the pipeline then, and none may arrive before the slot is taken again
+  logic [SLOTS-1:0] released_q;
+  logic [SLOTS-1:0] slot_busy;
+  logic             take_counts;
+
+  assign take_counts = upd_take && (upd.order.spec || upd.kind == UPD_UNDO);
+
+  always_comb begin
+    slot_busy = '0;
+    if (take_counts) begin
+      slot_busy[upd.order.slot] = 1'b1;
+    end
+    if (stage0_counts) begin
+      slot_busy[stage0_slot] = 1'b1;
+    end
+    if (stage1_counts) begin
+      slot_busy[stage1_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (slot_release[slot]) begin
+          released_q[slot] <= 1'b1;
+        end else if (slot_state[slot] != SLOT_FREE) begin
+          released_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_release_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_release & slot_busy) == '0);
+
+  a_update_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_counts && released_q[upd.order.slot] && slot_state[upd.order.slot] == SLOT_FREE));
+
   a_bg_response :
   assert property (@(posedge clk) disable iff (!rst_n) bg_rsp_valid |-> bg_outstanding != '0);
 
@@ -184,21 +231,28 @@ endmodule
 bind sng_accum_bank sng_accum_bank_chk #(
     .BANK(BANK)
 ) u_accum_bank_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .upd_take      (upd_take),
-    .upd           (upd),
-    .fix_take      (fix_take),
-    .fix           (fix_req),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .upd_take(upd_take),
+    .upd(upd),
+    .fix_take(fix_take),
+    .fix(fix_req),
     .fix_done_valid(fix.done_valid),
-    .fix_done      (fix.done),
-    .capture       (p1_valid && advance && capture_hit && (p1_op.op == sng_bank_pkg::OP_UPDATE)),
-    .slot_release  (ctl.slot_release),
+    .fix_done(fix.done),
+    .capture(p1_valid && advance && capture_hit && (p1_op.op == sng_bank_pkg::OP_UPDATE)),
+    .slot_release(ctl.slot_release),
+    .slot_state(ctl.slot_state),
+    .stage0_counts (p0_valid && (p0_op.op == sng_bank_pkg::OP_UPDATE) &&
+        (p0_op.order.spec || p0_op.kind == UPD_UNDO)),
+    .stage0_slot(p0_op.order.slot),
+    .stage1_counts (p1_valid && (p1_op.op == sng_bank_pkg::OP_UPDATE) &&
+        (p1_op.order.spec || p1_op.kind == UPD_UNDO)),
+    .stage1_slot(p1_op.order.slot),
     .capture_basket(p1_op.basket),
-    .bg_take       (bg_take),
-    .bg_rsp_valid  (bg.rsp_valid),
-    .eval_valid    (eval_out.valid),
-    .eval_ready    (eval_out.ready),
-    .eval          (eval)
+    .bg_take(bg_take),
+    .bg_rsp_valid(bg.rsp_valid),
+    .eval_valid(eval_out.valid),
+    .eval_ready(eval_out.ready),
+    .eval(eval)
 );

@@ -22,6 +22,11 @@ module sng_leg_state_chk
     input logic        [      PASS_W-1:0]             scrub_pass,
     input logic        [       LEG_W-1:0]             scrub_req_leg,
     input slot_state_e [       SLOTS-1:0]             slot_state,
+    input logic        [       SLOTS-1:0]             slot_release,
+    input logic                                       stage_record,
+    input logic        [      SLOT_W-1:0]             stage_slot,
+    input logic                                       write_valid,
+    input logic        [      SLOT_W-1:0]             write_slot,
     input logic        [SPEC_ENTRIES-1:0]             entry_valid,
     input logic        [SPEC_ENTRIES-1:0]             entry_pending,
     input logic        [SPEC_ENTRIES-1:0]             entry_resolving,
@@ -82,6 +87,10 @@ module sng_leg_state_chk
   logic                                 undo_at_release;
   logic                                 undo_not_freed;
   logic                                 tick_waits;
+  logic [         SLOTS-1:0]            released_q;
+  logic [         SLOTS-1:0]            slot_held;
+  logic                                 release_clear;
+  logic                                 record_after_take;
 
   // Follow the read handshake to the answer
   assign read_fire = scrub_req_valid && scrub_req_ready;
@@ -185,6 +194,46 @@ module sng_leg_state_chk
   assign tick_waits = !(grant_rec && !rec_killed) || (!other_slot_entry &&
       !(alloc_valid && alloc_leg == rec_leg && !(rec_spec && rec_slot == alloc_slot)));
 
+  // Find the slots that the slice still holds
+  always_comb begin
+    slot_held = '0;
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      if (entry_valid[i]) begin
+        slot_held[entry_slot[i]] = 1'b1;
+      end
+    end
+    if (stage_record) begin
+      slot_held[stage_slot] = 1'b1;
+    end
+    if (write_valid) begin
+      slot_held[write_slot] = 1'b1;
+    end
+    if (rec_valid && rec_ready && rec_spec) begin
+      slot_held[rec_slot] = 1'b1;
+    end
+  end
+
+  // Remember released slots until they are taken again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (slot_release[slot]) begin
+          released_q[slot] <= 1'b1;
+        end else if (slot_state[slot] != SLOT_FREE) begin
+          released_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Scrub passes restart a released slot by timing alone. The slot's earlier use must therefore have left
+  // the slice by the release, and no record of it may arrive later.
+  assign release_clear = (slot_release & slot_held) == '0;
+  assign record_after_take = !(rec_valid && rec_ready && rec_spec && released_q[rec_slot] &&
+      slot_state[rec_slot] == SLOT_FREE);
+
   // Handshakes
 `ifndef FORMAL
   a_walk_stable :
@@ -270,6 +319,13 @@ module sng_leg_state_chk
   end
 `endif
 
+  // Slot release
+  a_release_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) release_clear);
+
+  a_record_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) record_after_take);
+
   // Walk order of one leg
   a_no_tick_before_undo :
   assert property (@(posedge clk) disable iff (!rst_n) !pending_tick);
@@ -314,6 +370,11 @@ bind sng_leg_state sng_leg_state_chk u_sng_leg_state_chk (
     .scrub_pass     (scrub.pass),
     .scrub_req_leg  (scrub.req_leg),
     .slot_state     (ctl.slot_state),
+    .slot_release   (ctl.slot_release),
+    .stage_record   (s1_valid && s1.op == OP_RECORD && s1.order.spec),
+    .stage_slot     (s1.order.slot),
+    .write_valid    (s2_valid && s2.entry_write),
+    .write_slot     (s2.order.slot),
     .entry_valid    (u_buffer.valid_q),
     .entry_pending  (u_buffer.pending_q),
     .entry_resolving(u_buffer.resolving_q),
