@@ -1,0 +1,124 @@
+// Slot release timing checks
+
+module sng_top_chk
+  import sng_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input int unsigned                          release_delay,
+    input int unsigned                          release_window,
+    input logic        [ SLOTS-1:0]             slot_release,
+    input logic        [SLICES-1:0]             read_take,
+    input logic        [SLICES-1:0]             read_answer,
+    input logic        [SLICES-1:0]             entry_write,
+    input logic        [SLICES-1:0][SLOT_W-1:0] entry_slot
+);
+
+  localparam int unsigned AGE_MAX = 16;
+  localparam int unsigned SINCE_W = 8;
+
+  // A read answers two cycles after it sees the buffer's write stage. The check that carries its count is
+  // sampled the cycle before it is offered, so a write of a reused slot must wait this long.
+  localparam int unsigned VIEW_TO_ANSWER = 2;
+
+  int unsigned reuse_gap;
+  int unsigned answer_limit;
+
+  assign reuse_gap    = release_window - 1 - VIEW_TO_ANSWER;
+  assign answer_limit = release_delay - 1;
+
+  // Age the reads of each slice until they are answered. Bit a holds a read taken a + 1 cycles ago.
+  logic [SLICES-1:0][AGE_MAX-1:0] waiting_q;
+  logic [SLICES-1:0][AGE_MAX-1:0] waiting_left;
+  logic [SLICES-1:0]              read_late;
+
+  always_comb begin
+    waiting_left = waiting_q;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int age = 0; age < AGE_MAX; age++) begin
+        if (read_answer[slice] && waiting_q[slice][age] && ((waiting_q[slice] >> (age + 1)) == '0)) begin
+          waiting_left[slice][age] = 1'b0;
+        end
+      end
+      read_late[slice] = (waiting_left[slice] >> (answer_limit - 1)) != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        waiting_q[slice] <= {waiting_left[slice][AGE_MAX-2:0], read_take[slice]};
+      end
+    end
+  end
+
+  // Count the cycles since each slot was released
+  logic [SLOTS-1:0][SINCE_W-1:0] since_q;
+  logic [SLOTS-1:0][SINCE_W-1:0] since;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      since[slot] = slot_release[slot] ? '0 : since_q[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_q <= '1;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (since[slot] != '1) begin
+          since_q[slot] <= since[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The scrubber drops a released slot's reads release_delay cycles after the release. Every read taken up to
+  // the release must have been answered by then.
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    a_read_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) !read_late[slice]);
+
+    a_answer_has_read :
+    assert property (@(posedge clk) disable iff (!rst_n) !read_answer[slice] || (waiting_q[slice] != '0));
+
+    // A bank drops the read count of a check offered up to release_window cycles after the release, so the
+    // slot's next use must not reach a speculation buffer before its reads can no longer be in that count
+    a_reuse_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !entry_write[slice] || (32'(since[entry_slot[slice]]) >= reuse_gap));
+  end
+
+endmodule
+
+bind sng_top sng_top_chk u_top_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .release_delay(u_scrubber.RELEASE_DELAY),
+    .release_window(g_bank[0].u_bank.RELEASE_WINDOW),
+    .slot_release(ctl.slot_release),
+    .read_take({
+      leg_read[3].req_valid && leg_read[3].req_ready,
+      leg_read[2].req_valid && leg_read[2].req_ready,
+      leg_read[1].req_valid && leg_read[1].req_ready,
+      leg_read[0].req_valid && leg_read[0].req_ready
+    }),
+    .read_answer({
+      leg_read[3].rsp_valid, leg_read[2].rsp_valid, leg_read[1].rsp_valid, leg_read[0].rsp_valid
+    }),
+    .entry_write({
+      g_slice[3].u_leg_state.u_buffer.write_valid,
+      g_slice[2].u_leg_state.u_buffer.write_valid,
+      g_slice[1].u_leg_state.u_buffer.write_valid,
+      g_slice[0].u_leg_state.u_buffer.write_valid
+    }),
+    .entry_slot({
+      g_slice[3].u_leg_state.u_buffer.write_slot,
+      g_slice[2].u_leg_state.u_buffer.write_slot,
+      g_slice[1].u_leg_state.u_buffer.write_slot,
+      g_slice[0].u_leg_state.u_buffer.write_slot
+    })
+);
