@@ -10,6 +10,7 @@ module sng_frame_ctl_chk
     input ctl_to_track_t               ctl_state,
     input slot_state_e   [  SLOTS-1:0] slot_q,
     input logic          [  SLOTS-1:0] release_q,
+    input logic          [  SLOTS-1:0] slot_release,
     input logic          [EPOCH_W-1:0] epoch_q,
     input logic          [EPOCH_W-1:0] oldest_q,
     input logic                        msg_valid,
@@ -34,9 +35,26 @@ module sng_frame_ctl_chk
     !(track.take[0] && track.take[1]) || ctl_state.offer_slot[0] != ctl_state.offer_slot[1])
   else $error("one slot taken by both venues");
 
+  // A slot becomes free only with its release broadcast, which the scrubber and the banks time from
+  logic [SLOTS-1:0] was_free_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      was_free_q <= '1;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        was_free_q[k] <= slot_q[k] == SLOT_FREE;
+      end
+    end
+  end
+
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot
     assert property (@(posedge clk) disable iff (!rst_n) !release_q[k] || slot_q[k] == SLOT_FREE)
     else $error("slot %0d released but not free", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[k] != SLOT_FREE || was_free_q[k] || slot_release[k])
+    else $error("slot %0d became free without a release", k);
   end
 
 `ifndef FORMAL
@@ -108,18 +126,19 @@ module sng_frame_ctl_chk
 endmodule
 
 bind sng_frame_ctl sng_frame_ctl_chk u_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .track     (track),
-    .ctl_state (ctl_state),
-    .slot_q    (slot_q),
-    .release_q (release_q),
-    .epoch_q   (epoch_q),
-    .oldest_q  (oldest_q),
-    .msg_valid (verdict_msg.valid),
-    .msg_ready (verdict_msg.ready),
-    .msg       (verdict_msg.data),
-    .trig_valid(trig_sent.valid),
-    .trig_tag  (trig_sent.data),
-    .tag_busy  (ctl_state.tag_busy)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .track       (track),
+    .ctl_state   (ctl_state),
+    .slot_q      (slot_q),
+    .release_q   (release_q),
+    .slot_release(ctl.slot_release),
+    .epoch_q     (epoch_q),
+    .oldest_q    (oldest_q),
+    .msg_valid   (verdict_msg.valid),
+    .msg_ready   (verdict_msg.ready),
+    .msg         (verdict_msg.data),
+    .trig_valid  (trig_sent.valid),
+    .trig_tag    (trig_sent.data),
+    .tag_busy    (ctl_state.tag_busy)
 );
