@@ -3,15 +3,20 @@
 module sng_top_chk
   import sng_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input int unsigned                          release_delay,
-    input int unsigned                          release_window,
-    input logic        [ SLOTS-1:0]             slot_release,
-    input logic        [SLICES-1:0]             read_take,
-    input logic        [SLICES-1:0]             read_answer,
-    input logic        [SLICES-1:0]             entry_write,
-    input logic        [SLICES-1:0][SLOT_W-1:0] entry_slot
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input int unsigned                           release_delay,
+    input int unsigned                           release_window,
+    input logic        [ SLOTS-1:0]              slot_release,
+    input logic        [SLICES-1:0]              read_take,
+    input logic        [SLICES-1:0]              read_answer,
+    input logic        [SLICES-1:0]              entry_write,
+    input logic        [SLICES-1:0][ SLOT_W-1:0] entry_slot,
+    input logic        [SLICES-1:0]              record_take,
+    input order_t      [SLICES-1:0]              record_order,
+    input slot_state_e [ SLOTS-1:0]              slot_state,
+    input logic        [ SLOTS-1:0][ LANE_W-1:0] slot_lane,
+    input logic        [ SLOTS-1:0][FRAME_W-1:0] slot_frame
 );
 
   localparam int unsigned AGE_MAX = 16;
@@ -76,6 +81,15 @@ module sng_top_chk
     end
   end
 
+  // Name the frame that holds each slot
+  logic [SLOTS-1:0][TAG_W-1:0] owner_tag;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      owner_tag[slot] = {slot_lane[slot], slot_frame[slot][TAG_FRAME_W-1:0]};
+    end
+  end
+
   // The scrubber drops a released slot's reads release_delay cycles after the release. Every read taken up to
   // the release must have been answered by then.
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
@@ -90,6 +104,13 @@ module sng_top_chk
     a_reuse_gap :
     assert property (@(posedge clk) disable iff (!rst_n)
       !entry_write[slice] || (32'(since[entry_slot[slice]]) >= reuse_gap));
+
+    // Only the current use of a slot may reach the leg state, because nothing after it tells two uses apart
+    a_record_of_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(record_take[slice] && record_order[slice].spec) ||
+        ((slot_state[record_order[slice].slot] != SLOT_FREE) &&
+         (record_order[slice].tag == owner_tag[record_order[slice].slot])));
   end
 
 endmodule
@@ -120,5 +141,17 @@ bind sng_top sng_top_chk u_top_chk (
       g_slice[2].u_leg_state.u_buffer.write_slot,
       g_slice[1].u_leg_state.u_buffer.write_slot,
       g_slice[0].u_leg_state.u_buffer.write_slot
-    })
+    }),
+    .record_take({
+      leg_rec[3].valid && leg_rec[3].ready,
+      leg_rec[2].valid && leg_rec[2].ready,
+      leg_rec[1].valid && leg_rec[1].ready,
+      leg_rec[0].valid && leg_rec[0].ready
+    }),
+    .record_order({
+      leg_rec[3].data.order, leg_rec[2].data.order, leg_rec[1].data.order, leg_rec[0].data.order
+    }),
+    .slot_state(ctl.slot_state),
+    .slot_lane(u_frame_ctl.slot_lane_q),
+    .slot_frame(u_frame_ctl.slot_frame_q)
 );
