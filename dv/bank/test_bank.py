@@ -1146,8 +1146,8 @@ async def test_release_during_update_burst(dut):
         bench.fix.queue.append(open_pass(basket, number, swap=swap))
         await bench.drain(f"round {rnd}: open")
 
-        # Build each update as it is offered. An update offered in cycle c is taken at c + 1 and applied at c + 2,
-        # so the released slot stays out of the bank pipeline in the cycle of its release.
+        # Build each update as it is offered. An update offered in cycle c is taken at c + 1, and the three
+        # offers that would put it in the bank's pipeline or input in the cycle of the release use other slots.
         def burst_update(index, number=number, plan=plan, position=position):
             def build():
                 offered = bench.cycle

@@ -158,8 +158,8 @@ module sng_accum_bank_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     (open_q && (slot_release != '0)) ##[1:8] (fix_done_valid && fix_done.op == FIX_CHECK));
 
-  // A released slot restarts its counts in the cycle of its release, so no update that counts for the slot
-  // may be in the pipeline then, and none may arrive before the slot is taken again
+  // A released slot restarts its counts in the cycle of its release. No update that counts for the slot may be
+  // in the pipeline then, or arrive before the slot is taken again.
   logic [SLOTS-1:0] released_q;
   logic [SLOTS-1:0] slot_busy;
   logic             take_counts;

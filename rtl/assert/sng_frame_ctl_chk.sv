@@ -35,7 +35,7 @@ module sng_frame_ctl_chk
     !(track.take[0] && track.take[1]) || ctl_state.offer_slot[0] != ctl_state.offer_slot[1])
   else $error("one slot taken by both venues");
 
-  // A slot becomes free only with its release broadcast, which the scrubber and the banks time from
+  // Track the slots that were free a cycle ago
   logic [SLOTS-1:0] was_free_q;
 
   always_ff @(posedge clk) begin

@@ -22,8 +22,8 @@ module sng_top_chk
   localparam int unsigned AGE_MAX = 16;
   localparam int unsigned SINCE_W = 8;
 
-  // A read answers two cycles after it sees the buffer's write stage. The check that carries its count is
-  // sampled the cycle before it is offered, so a write of a reused slot must wait this long.
+  // A read answers two cycles after it sees the buffer's write stage, and a check is offered the cycle after
+  // its counts are sampled. Both come off the bank's window to give the reuse gap.
   localparam int unsigned VIEW_TO_ANSWER = 2;
 
   int unsigned reuse_gap;
@@ -99,8 +99,8 @@ module sng_top_chk
     a_answer_has_read :
     assert property (@(posedge clk) disable iff (!rst_n) !read_answer[slice] || (waiting_q[slice] != '0));
 
-    // A bank drops the read count of a check offered up to release_window cycles after the release, so the
-    // slot's next use must not reach a speculation buffer before its reads can no longer be in that count
+    // A bank drops the read count of a check offered up to release_window cycles after the release. The slot's
+    // next use must not reach a speculation buffer early enough for its reads to be in such a count.
     a_reuse_gap :
     assert property (@(posedge clk) disable iff (!rst_n)
       !entry_write[slice] || (32'(since[entry_slot[slice]]) >= reuse_gap));
