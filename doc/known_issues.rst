@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each entry is a test that fails, a target that is missed, a check that is not run, or a weakness, with its reason.
-The bench runner reads the test names written as ``bench::test`` below and reports those tests as known failures
-instead of failing the run.
+The bench runner reads the test names written as ``bench::test`` under Failing tests and reports those tests as known
+failures instead of failing the run. A test named elsewhere in this list must pass.
 
 Failing tests
 -------------
@@ -75,7 +75,7 @@ Open design points
   The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
 - A scrub pass's drain barrier also waits for a frame that is still arriving on a lane. In the top_scrub bench
   (SlowFrameDuringPassesTest), a committed frame of 41 records on a leg in no basket, sent at one beat every 16
-  cycles, held the pass of an empty basket open for 1,288 cycles, where such a pass otherwise takes 40 to 120. In the
+  cycles, held the pass of an empty basket open for 1,304 cycles, where such a pass otherwise takes 40 to 120. In the
   R14 case (SwapSpeculativeLegTest) the rebuild's check therefore lands after the long frame's kill. Under line-rate
   traffic the frames are short, and every pass of the largest swap met its bound (LargestListSwapTest).
 - The saturated crossbar figure clears the 92% target by 0.26 points on its worst seed.
@@ -99,16 +99,16 @@ Open design points
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
 - A slot released during a swap pass restarts in the pass by timing. The scrubber drops the reads of the slot's
   earlier use 4 cycles after the release, and a bank drops the slot's read count from a check that it is offered, or
-  applies, within 8 cycles of the release, holding that drop however long it stalls the check. This relies on a read
-  being answered within 3 cycles of its issue and on a new use of a slot reaching a leg's speculation buffer no sooner
-  than about 9 cycles after the release, which the pipeline depths give but no assertion checks. The leg pipeline
-  model checks the rule without these timings.
+  applies, within 8 cycles of the release, holding that drop however long it stalls the check. The top-level checker
+  ``sng_top_chk`` asserts the two timings this needs: a scrub read is answered within 3 cycles, and a released slot's
+  next use reaches a speculation buffer no sooner than 5 cycles after the release. The benches reuse a slot rarely,
+  and the closest reuse seen was 36 cycles after its release, so the second assertion is seldom near its bound.
+- A slot released after the record drain alone, one drain too early, passes the checks of
+  ``top::KillWhileNextTickWaitsTest`` unnoticed. In ``top_scrub::KillUndoAcrossReadTest`` only the bank's bound
+  checker catches it.
 - The swap tests of ``top_scrub_stress`` see a slot only through the basket's slot mask, read while a frame is held
   and at a drained point, because the ports do not show which slot a frame took or whether a pass read a speculative
   value. The drain barrier usually waits for the held frame, so a release after the rebuild's check happens in only 4
   to 8 of the 32 events of each seed. ``ScrubTableAccessTest`` expects exactly six retries, which takes the interface
   description's list of spoiling commands as complete, and it assumes that a pass over its 1,604-entry list is still
   reading 1,400 cycles after the open.
-- The bank bench releases slots while nothing is in flight, while a check waits for a stalled bank, and between a
-  check's take and its apply. A release in the cycle a check is applied, and a release during a burst of updates, are
-  not tested at the bank.

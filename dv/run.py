@@ -30,9 +30,14 @@ def load_benches():
 
 
 def known_failures():
+    """Tests named in the Failing tests section of the known-issues list."""
     if not KNOWN_ISSUES.exists():
         return set()
-    return set(re.findall(r"``([\w.-]+::[\w.-]+)``", KNOWN_ISSUES.read_text()))
+    section = re.search(r"^Failing tests\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", KNOWN_ISSUES.read_text(),
+                        re.MULTILINE | re.DOTALL)
+    if section is None:
+        sys.exit(f"{KNOWN_ISSUES} has no Failing tests section")
+    return set(re.findall(r"``([\w.-]+::[\w.-]+)``", section.group(1)))
 
 
 def expand_sources(bench):
