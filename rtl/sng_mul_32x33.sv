@@ -1,6 +1,8 @@
-// Three-stage 32x33 signed multiplier
+// Pipelined 32x33 signed multiplier
 
-module sng_mul_32x33 (
+module sng_mul_32x33 #(
+    parameter int unsigned STAGES = 3
+) (
     input  logic               clk,
     input  logic signed [31:0] a,
     input  logic signed [32:0] b,
@@ -39,9 +41,18 @@ module sng_mul_32x33 (
     upper_q <= (65'(high_low_q) <<< HALF) + (65'(high_high_q) <<< (2 * HALF));
   end
 
-  // Add the two halves
+  // Add the two halves, or all four products in a two-stage build
   always_ff @(posedge clk) begin
-    p <= lower_q + upper_q;
+    if (STAGES == 3) begin
+      p <= lower_q + upper_q;
+    end else begin
+      p <= 65'(low_low_q) + (65'(low_high_q) <<< HALF) + (65'(high_low_q) <<< HALF) +
+          (65'(high_high_q) <<< (2 * HALF));
+    end
+  end
+
+  if (STAGES != 2 && STAGES != 3) begin : g_stages_check
+    $error("sng_mul_32x33 takes two or three stages");
   end
 
 endmodule
