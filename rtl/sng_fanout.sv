@@ -63,7 +63,14 @@ module sng_fanout
   logic                                      read_set_q;
   logic                                      read_swap_q;
   logic      [            1:0]               read_entries_q;
-  list_row_t                                 row_data;
+
+  // Registered row
+  logic                                      row_valid_q;
+  walk_t                                     row_walk_q;
+  logic                                      row_set_q;
+  logic                                      row_swap_q;
+  logic      [            1:0]               row_entries_q;
+  list_row_t                                 row_data_q;
   logic      [            1:0]               keep;
 
   // Host window
@@ -84,7 +91,7 @@ module sng_fanout
 
   assign init_done = init_q;
   assign host_req  = host.req;
-  assign unused    = ^{read_walk_q.leg, read_walk_q.list};
+  assign unused    = ^{read_walk_q.leg, read_walk_q.list, row_walk_q.leg, row_walk_q.list};
 
   // Come out of reset with nothing to clear
   always_ff @(posedge clk) begin
@@ -272,13 +279,31 @@ module sng_fanout
     end
   end
 
-  // Keep the entries of baskets on this list's set during a swap
-  assign row_data = ram_rd_data[SETS>1?read_set_q : 1'b0];
+  // Register the row next to the multipliers. The tiles of both lists spread over the die, so the tile select
+  // and the set mux take a cycle of their own, and the multipliers take one cycle less to keep the latency.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= read_valid_q;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      row_walk_q    <= read_walk_q;
+      row_set_q     <= read_set_q;
+      row_swap_q    <= read_swap_q;
+      row_entries_q <= read_entries_q;
+      row_data_q    <= ram_rd_data[SETS>1?read_set_q : 1'b0];
+    end
+  end
+
+  // Keep the entries of baskets on this list's set during a swap
   always_comb begin
     for (int unsigned i = 0; i < 2; i++) begin
-      keep[i] = read_valid_q && read_entries_q[i] &&
-          (!read_swap_q || wset.set_sel[row_data[i].basket] == read_set_q);
+      keep[i] = row_valid_q && row_entries_q[i] &&
+          (!row_swap_q || wset.set_sel[row_data_q[i].basket] == row_set_q);
     end
   end
 
@@ -287,16 +312,16 @@ module sng_fanout
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (keep[port]),
-        .entry     (row_data[port]),
-        .kind      (read_walk_q.kind),
-        .fresh     (read_walk_q.fresh),
-        .order     (read_walk_q.order),
-        .slot_first(read_walk_q.slot_first),
-        .mark      (read_walk_q.mark),
-        .d_bid     (read_walk_q.d_bid),
-        .d_ask     (read_walk_q.d_ask),
-        .etf_bid   (read_walk_q.etf_bid),
-        .etf_ask   (read_walk_q.etf_ask),
+        .entry     (row_data_q[port]),
+        .kind      (row_walk_q.kind),
+        .fresh     (row_walk_q.fresh),
+        .order     (row_walk_q.order),
+        .slot_first(row_walk_q.slot_first),
+        .mark      (row_walk_q.mark),
+        .d_bid     (row_walk_q.d_bid),
+        .d_ask     (row_walk_q.d_ask),
+        .etf_bid   (row_walk_q.etf_bid),
+        .etf_ask   (row_walk_q.etf_ask),
         .upd_out   (upd_out[port]),
         .queued    (port_queued[port]),
         .busy      (port_busy[port])
@@ -316,6 +341,9 @@ module sng_fanout
     end
     if (read_valid_q) begin
       walk_busy[read_walk_q.order.epoch] = 1'b1;
+    end
+    if (row_valid_q) begin
+      walk_busy[row_walk_q.order.epoch] = 1'b1;
     end
   end
 

@@ -6,7 +6,7 @@ module sng_fanout_port
     input logic clk,
     input logic rst_n,
 
-    // One list entry of a row read in the previous cycle
+    // One entry of the registered list row
     input logic                        in_valid,
     input list_entry_t                 entry,
     input walk_kind_e                  kind,
@@ -24,7 +24,7 @@ module sng_fanout_port
     output logic             [EPOCHS-1:0] busy
 );
 
-  localparam int unsigned STAGES = 3;
+  localparam int unsigned STAGES = 2;
   localparam int unsigned DEPTH = 8;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
@@ -64,14 +64,18 @@ module sng_fanout_port
     end
   end
 
-  sng_mul_32x33 u_mul_bid (
+  sng_mul_32x33 #(
+      .STAGES(STAGES)
+  ) u_mul_bid (
       .clk(clk),
       .a  (entry.weight),
       .b  (bid_operand),
       .p  (prod_bid)
   );
 
-  sng_mul_32x33 u_mul_ask (
+  sng_mul_32x33 #(
+      .STAGES(STAGES)
+  ) u_mul_ask (
       .clk(clk),
       .a  (entry.weight),
       .b  (ask_operand),
