@@ -209,7 +209,8 @@ A third pass covered the scrub pass, the single-copy symbol table and the crossb
      - high
      - A scrub read returns the slot of a buffered value. The swap's check sets the slot mask and the per-slot
        counts from those reads plus the count changes that walks brought to the capture row during the pass.
-     - top_scrub::SwapSpeculativeLegTest
+     - top_scrub::SwapSpeculativeLegTest, top_scrub_stress::SwapReleaseSeed1Test to SwapReleaseSeed3Test, and the
+       slot-release timing assertions of the bound checker ``sng_top_chk``
    * - R15
      - A per-bank cap in the crossbar pool cut saturated throughput and protected nothing. With a cap of 20 the
        saturated uniform figure fell to 88.6 percent, and a blocked bank stalls every engine within a few entries

@@ -13,29 +13,27 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The full design meets 3,125 ps in synthesis with 14.0 ps to spare by the layout estimate (``make synth``, final
+- The A/B tracker misses setup in layout by 1.5 ps at the slow corner (``make pnr-unit``, final RTL), on the port to
+  port path from ``lane_in_data[665]`` through the sequencer to the frame controller link (``frames.frames[22]``).
+  Its best figure is 23.1 ps of slack, in a layout without the hold margin of 25 ps that the scrubber's list tiles
+  need. Every other unit passes its layout and equivalence check, so the release sign-off is not met.
+- The full design meets 3,125 ps in synthesis with 8.2 ps to spare by the layout estimate (``make synth``, final
   RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
-- The parser, the A/B tracker, the frame controller and the resolver were laid out on earlier RTL, which has
-  changed since (``make pnr-unit``). Their figures in ``doc/physical.rst`` must be measured again on the final RTL.
-- The scrubber misses setup in layout by 11,169.8 ps (``make pnr-unit``, final RTL), from the host port
-  ``host.req[9]`` to the write data of a membership list tile. The address and write data of each list reach its
-  128 ``fakeram_256x64`` tiles in one cycle across most of the die. The RTL needs a registered fan-out tree to the
-  tiles. Synthesis estimated 23.7 ps of slack and did not see the wire length.
-- The fan-out engine meets setup by 273.3 ps in layout on the final RTL (``make pnr-unit``), but three runs of the
-  earlier RTL ranged from 196.9 ps of slack to a miss of 535.3 ps, with up to 449 ps of skew in the clock tree. The
-  cause of the spread was not found, so another layout of the unit may miss again.
-- ``make gate-top`` was not run on the netlist of the final RTL. On the earlier netlist the bench had not seen the end
-  of the init sweep after 40 minutes of simulation, so the top-level test on the netlist has no result.
+  ``make pnr`` was not run as one target. Each unit was run through its two steps, ``make pnr-unit`` and
+  ``make eq-unit``.
+- A layout's slack moves by up to 25 ps when only the hold margin changes (the tracker from 23.1 ps to -1.5 ps, the
+  scrubber's hold from 12.9 ps to -6.5 ps), so a unit whose slack is under that can miss in a later layout.
+- The accumulator bank's layout has one pin over the slew limit (``make pnr-unit``). The pass criteria do not judge
+  slew or capacitance.
+- The fan-out engine's clock reaches its 40 list tile pins 300 to 500 ps before its registers at the slow corner, so
+  paths into the tiles lose that time. The worst such path, from a host port to a tile, met by over 500 ps.
+- ``make gate-top`` runs quick-set tests through a bench that serves the ports over pipes (``dv/gate``). It cannot
+  run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
+  ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
+  passed on the netlist of earlier RTL.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
-- The symbol lookup does not route on the final RTL (``make pnr-unit``). With one table copy in 48
-  ``fakeregfile_128x64`` tiles the router left 7,040 violations, 5,534 of them on M4 at the tiles' pin edges, and
-  the final report stopped on 718 places where wires of different nets touch. No timing or equivalence result
-  exists for it. On earlier RTL, with 96 tiles, it left 9,917 violations.
-- The leg state has no finished layout (``make pnr-unit``, final RTL). With 60 ``fakeregfile_128x64`` tiles the
-  router still had 3,927 violations after its eleventh iteration, most of them on M4 against fixed shapes, when the
-  layout was stopped for time. It has no timing or equivalence result.
 - Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
   from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
   quiet points, where every enabled basket is re-armed and then fired once from its ETF.
