@@ -86,11 +86,12 @@ Layout
 ------
 
 ``make pnr`` takes each unit of ``PNR_UNITS`` through synthesis, the stock flow to a routed and filled layout
-(``build/pnr/UNIT/``), the summary script ``syn/pnr_summary.py`` and the equivalence check, and fails at the end
-if one unit failed. Each unit is a make target of its own, so ``make -j2 pnr`` lays out two units at a time. ``make pnr-unit UNIT=...`` lays out one unit and ``make eq-unit UNIT=...`` proves its routed
-netlist. The summary script reads the flow's final metrics and the router's DRC count, and counts the nets of the
-final DEF that have two or more connections and no routed wire. It also prints the pins over the slew and
-capacitance limits, which the pass criteria above do not include. The layout takes three cores (``PNR_CORES``).
+(``build/pnr/UNIT/``), the summary script ``syn/pnr_summary.py`` and the equivalence check, and fails at the end if one
+unit failed. Each unit is a make target of its own, so ``make -j2 pnr`` lays out two units at a time. ``make pnr-unit
+UNIT=...`` lays out one unit and ``make eq-unit UNIT=...`` proves its routed netlist. The summary script reads the
+flow's final metrics and the router's DRC count, and counts the nets of the final DEF that have two or more connections
+and no routed wire. It also prints the pins over the slew and capacitance limits, which the pass criteria above do not
+include. The layout takes three cores (``PNR_CORES``).
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +233,10 @@ the layout estimate), on the final RTL:
      - 60,338
      - ``u_leg_state.u_state.g_macro.rd_row_q[3]`` to ``u_leg_state.u_pipe.s2_q[411]``
    * - ``sng_fanout``
-     - @FO_SYN_SLACK
-     - @FO_SYN_CELLS
-     - @FO_SYN_AREA
-     - @FO_SYN_PATH
+     - 9.2
+     - 34,175
+     - 115,379
+     - ``u_fanout.row_data_q[19]`` to ``u_fanout.g_port[0].u_port.u_mul_bid.high_low_q[31]``
    * - ``sng_xbar`` at the layout size
      - 627.5
      - 39,868
@@ -252,10 +253,10 @@ the layout estimate), on the final RTL:
      - 47,654
      - ``ctl.slot_state[5]`` to ``u_resolver.g_lane[6].u_lane.held[8]``
    * - ``sng_scrubber``
-     - @SC_SYN_SLACK
-     - @SC_SYN_CELLS
-     - @SC_SYN_AREA
-     - @SC_SYN_PATH
+     - 18.4
+     - 51,497
+     - 205,398
+     - ``u_scrubber.u_dot.s0_term_q[4]`` to ``u_scrubber.u_dot.u_ask_mul.low_low_q[31]``
    * - ``sng_nav_pub``
      - 18.1
      - 12,783
@@ -315,12 +316,12 @@ Layout of each unit on the final RTL, by ``make pnr-unit`` and ``make eq-unit`` 
      - 0
      - proved
    * - ``sng_fanout``
-     - @FO_SETUP
-     - @FO_HOLD
-     - @FO_CELLS
-     - @FO_NETS
-     - @FO_DRC
-     - @FO_EQ
+     - 259.6
+     - 22.7
+     - 98,528 and 40
+     - 0 of 75,110
+     - 0
+     - proved
    * - ``sng_xbar`` at the layout size
      - 958.5
      - 12.0
@@ -343,12 +344,12 @@ Layout of each unit on the final RTL, by ``make pnr-unit`` and ``make eq-unit`` 
      - 0
      - proved
    * - ``sng_scrubber``
-     - @SC_SETUP
-     - @SC_HOLD
-     - @SC_CELLS
-     - @SC_NETS
-     - @SC_DRC
-     - @SC_EQ
+     - 226.0
+     - 7.6
+     - 150,181 and 264
+     - 0 of 105,142
+     - 0
+     - proved
    * - ``sng_nav_pub``
      - 348.6
      - 20.5
@@ -369,30 +370,34 @@ buffers and leave out the fill cells. Every unit except the A/B tracker passes. 
 the slew limit, and no other unit has any pin over the slew or capacitance limit.
 
 The A/B tracker misses setup by 1.5 ps at the slow corner, on a path from a lane input through the sequencer to the
-frame controller link (``lane_in_data[665]`` to ``frames.frames[22]``). The path runs from port to port, so it has
-the third of the period that the constraints leave between the input and the output delay. The flow gives the same
-layout from the same inputs, and the tracker's RTL is the same as in its earlier layouts, which met setup by 23.1 ps
-without the hold margin, 13.8 ps with a margin of 10 ps and 19.6 ps with one of 20 ps. Only the margin differs between those
-layouts, and the slack moved by up to 25 ps with it. The scrubber missed hold by 4.1 ps with a margin of 10 ps and by 6.5 ps with
-one of 20 ps, and met it at 25 ps in two layouts (7.6 ps and 12.9 ps), so the margin is kept and the tracker's miss
-is listed in ``doc/known_issues.rst``.
+frame controller link (``lane_in_data[665]`` to ``frames.frames[22]``). The path runs from port to port, so it has the
+third of the period that the constraints leave between the input and the output delay. The flow gives the same layout
+from the same inputs, and the tracker's RTL is the same as in its earlier layouts, which met setup by 23.1 ps without
+the hold margin, 13.8 ps with a margin of 10 ps and 19.6 ps with one of 20 ps. Only the margin differs between those
+layouts, and the slack moved by up to 25 ps with it. The scrubber missed hold by 4.1 ps with a margin of 10 ps and by
+6.5 ps with one of 20 ps, and met it at 25 ps in two layouts (7.6 ps and 12.9 ps), so the margin is kept and the
+tracker's miss is listed in ``doc/known_issues.rst``.
 
-The scrubber had missed setup by 11,169.8 ps with its list tiles driven across the die in one cycle. With the
-registered tree its worst path is @SC_WORST.
+The scrubber had missed setup by 11,169.8 ps with its list tiles driven across the die in one cycle. With the registered
+tree its worst path is the final add of a multiplier of the dot product (``u_dot.u_ask_mul.upper_q[16]`` to ``p[64]``),
+and its list tiles meet hold with the margin.
 
 The fan-out engine registers each membership list row next to its multipliers, which now take two stages in place
 of three, so a walk still takes 5 cycles to become an update. Its worst path had run from the tile select register
 through the read mux of 20 tiles into the first multiplier stage, and its slack moved with placement (from 196.9 ps
 to a miss of 535.3 ps on earlier RTL). Its clock tree reaches the 40 tile clock pins 300 to 500 ps before the
-registers at the slow corner, so host paths into the tiles lose that time and keep over 500 ps of slack.
+registers at the slow corner, so paths into the tiles lose that time, which their slack covers.
 
 The equivalence checks of the parser, the frame controller, the symbol lookup, the crossbar, the accumulator bank,
-the resolver, the NAV publisher and the register block@EQ_DONTCARE let an x of the reference take any value, because
+the resolver, the scrubber, the NAV publisher and the register block let an x of the reference take any value, because
 the reference findings name an x constant there (in the symbol lookup, its ``unique case`` statements). The
 references of the other units hold no x.
 
 ``make gate-reset`` passes on the full netlist of the final RTL: every control output is known at the end of reset,
-and the lanes open 2,560 cycles after it. ``make gate-top`` @GATE_TOP
+and the lanes open 2,560 cycles after it. ``make gate-top`` passes on the same netlist: ``LatencyTest`` measured
+26 cycles from tick to trigger, as on the RTL, in 8,750 cycles and 137 s of simulation, with every trigger, NAV beat,
+counter and basket checked against the model. ``make gate-reset GATE_UNIT=sng_fanout`` was not run on the final
+fan-out engine.
 
 What was not run
 ----------------
