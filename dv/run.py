@@ -105,12 +105,8 @@ def run_native(name, bench, build, seed):
 
 
 def run_verilator(name, bench, build, seed):
-    import cocotb_tools.runner
     from cocotb_tools.runner import get_runner
 
-    # Compile each bench on one core. The benches already build side by side, and four compile jobs for each of them
-    # slowed the simulations running beside the builds past their wall-clock limits.
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 1
     runner = get_runner("verilator")
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique",
                   "--x-assign", "unique", "-O2"]
