@@ -31,6 +31,9 @@ Missed targets and checks not run
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
+- The quick top-level bench (``top``) now runs for about 650 s under Verilator with coverage, past the 600 s
+  wall-clock limit it had, since the slot-release checkers were bound into every top-level build. Its limit is now
+  900 s, the same as the other top-level benches of its size. No test or check of the bench changed.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
