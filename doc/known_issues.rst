@@ -31,8 +31,9 @@ Missed targets and checks not run
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
-- The quick top-level bench (``top``) now runs for about 650 s under Verilator with coverage, past the 600 s
-  wall-clock limit it had, since the slot-release checkers were bound into every top-level build. Its limit is now
+- The quick top-level bench (``top``) now runs for more than 600 s under Verilator with coverage when the other
+  benches run beside it (it was in its last test when its former 600 s wall-clock limit stopped it), since more
+  checkers were bound into every top-level build. Its limit is now
   900 s, the same as the other top-level benches of its size. No test or check of the bench changed.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
@@ -54,8 +55,8 @@ Missed targets and checks not run
 Cover points not hit
 --------------------
 
-``make coverage`` reports each point below as a known miss. In the last full run (default seed, every CI bench under
-Verilator) 257 of 273 points were hit, before the ``top_kill`` bench hit 12 more.
+``make coverage`` reports each point below as a known miss. In the last run of every CI bench under Verilator (default seed,
+with the ``top`` bench run again on its own after its former time limit stopped it) 269 of 273 points were hit.
 
 - ``cover::cg_verdict_reason.cp_reason.length``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_length`` and
   ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_length``: a length kill is found at byte 5 of the UDP header,
