@@ -81,7 +81,7 @@ module sng_scrub_dot
   // Fetch the basket's entries from the list memory
   logic         [FETCH_COUNT_W-1:0] fetch_count_q;
   logic         [ LIST_LATENCY-1:0] fetch_inflight_q;
-  logic         [FETCH_COUNT_W-1:0] inflight_count_q;
+  logic         [FETCH_COUNT_W-1:0] inflight_count;
   logic                             fetch_arrive;
   logic         [  FETCH_PTR_W-1:0] fetch_wr_q;
   logic         [  FETCH_PTR_W-1:0] fetch_rd_q;
@@ -94,18 +94,17 @@ module sng_scrub_dot
   logic         [        LEG_W-1:0] head_leg;
 
   assign list_rd_valid = (state_q == DOT_RUN) && !stopping_q && (fetch_left_q != '0) &&
-      (32'(fetch_count_q) + 32'(inflight_count_q) < FETCH_DEPTH);
+      (32'(fetch_count_q) + 32'(inflight_count) < FETCH_DEPTH);
   assign fetch_take = list_rd_valid && list_rd_grant;
   assign fetch_arrive = fetch_inflight_q[LIST_LATENCY-1];
+  assign inflight_count = FETCH_COUNT_W'($countones(fetch_inflight_q));
 
   // Follow each granted read until its word arrives
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_inflight_q <= '0;
-      inflight_count_q <= '0;
     end else begin
       fetch_inflight_q <= {fetch_inflight_q[LIST_LATENCY-2:0], fetch_take};
-      inflight_count_q <= inflight_count_q + FETCH_COUNT_W'(fetch_take) - FETCH_COUNT_W'(fetch_arrive);
     end
   end
 
@@ -376,7 +375,7 @@ module sng_scrub_dot
 
   // A stopped run also waits for its list reads, so none lands in the next run's queue
   assign quiet = (&slice_empty) && !s0_valid_q && (side_valid_q == '0) && !offered_q &&
-      (inflight_count_q == '0);
+      (fetch_inflight_q == '0);
 
   // Accumulate in two halves
   // The carry out of the low half enters the high half a cycle later, so no 80-bit chain is built. One idle

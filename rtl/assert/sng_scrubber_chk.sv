@@ -206,5 +206,5 @@ bind sng_scrubber sng_scrubber_chk #(
     .fetch_take    (u_dot.fetch_take),
     .fetch_arrive  (u_dot.fetch_arrive),
     .fetch_count   (u_dot.fetch_count_q),
-    .fetch_inflight(u_dot.inflight_count_q)
+    .fetch_inflight(u_dot.inflight_count)
 );
