@@ -881,7 +881,11 @@ The following table commands spoil a pass of basket ``B``: a write to ``B``'s en
 tables of the set being read, a write to a membership list row with an entry for ``B``, an initialization of ``B``'s
 row, and every leg configuration write, symbol insert or delete and indirection table write, because these can move a
 leg. A pass does not open while such a command is in progress. One accepted while the pass is open, up to the moment
-its check is sent, aborts it. An aborted pass counts ``RETRY`` and changes nothing in the row. The scrubber then waits
+its check is sent, aborts it. An aborted pass counts ``RETRY`` and changes nothing in the row. A spoiling command
+written after the check has been sent is held, with ``BUSY`` set, until the bank has applied the check, and only then
+runs. The check carries values read before the command, so it would otherwise write them over the command's effect.
+The held command then completes as usual, and the pass counts ``PASS`` or ``CORRECT`` as if the command had come
+after it. The scrubber then waits
 for one drain barrier and starts a new pass of the same basket. A pass that ends for ``ORDER`` waits for a drain barrier
 in the same way before the next basket.
 
@@ -1585,8 +1589,11 @@ Requests that meet
      - the value before or after the update
    * - basket init and an update of that basket
      - order free, so initialize baskets only while their legs hold no price
-   * - scrubber recompute and an update of that basket
-     - the recompute is abandoned and retried
+   * - scrub pass and an update of that basket
+     - the update is applied, and the check keeps it (see Scrubber and weight swap)
+   * - scrub pass and a table command that spoils it
+     - before the check is sent, the pass is aborted and retried; after it, the command is held with ``BUSY`` set
+       until the check has been applied
    * - counter event and clear in one cycle
      - counter reads 1
    * - interrupt event and its write-one-to-clear in one cycle
