@@ -57,15 +57,13 @@ Cover points not hit
 
 ``make coverage`` reports each point below as a known miss. In the last run of every CI bench under Verilator (default seed,
 with the ``top`` bench run again on its own after its former time limit stopped it) 269 of 273 points were hit.
+``sng_leg_state_cov.c_kill_scan_skipped``, one of the four misses of that run, is now hit by the slice bench.
 
 - ``cover::cg_verdict_reason.cp_reason.length``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_length`` and
   ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_length``: a length kill is found at byte 5 of the UDP header,
   before the frame has queued a record, so the frame never takes a frame number and sends no verdict. The tracker's
   verdict can still name this reason, but no frame that the interface description allows reaches it. The tests of
   ``top_kill`` raise the kill on both copies and check that no verdict follows.
-- ``cover::sng_leg_state_cov.c_kill_scan_skipped``: no bench kills a buffered entry whose leg the staleness scanner
-  stepped over. The scanner gets a ticket every 16 cycles, and in the slice and top-level benches no killed entry was
-  still buffered when the scanner reached its leg.
 
 Open design points
 ------------------

@@ -7,8 +7,8 @@ from slice_env import SliceEnv, Watchdog
 from slice_model import (
     FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_CFG, LEG_WORD, REC_HALT, REC_QUOTE,
     REC_RESUME, REC_SNAPSHOT, REC_TRADE, SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_LEG_CONFIG,
-    TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, WALK_STATUS, WALK_TICK, WALK_UNDO, LegConfig, Lists, Record,
-    expected_baskets, row_word, view_of, walk_updates)
+    TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, WALK_STATUS, WALK_TICK, WALK_UNDO, LegConfig, Lists, Record, Walk,
+    expected_baskets, fresh_change, row_word, view_of, walk_updates)
 
 BAND = 200_000
 REF = 1_000_000
@@ -399,6 +399,81 @@ async def test_scanner_stale(dut):
     await env.settle()
     assert env.walks[-1]["fresh"] == FRESH_GAIN
     assert env.bank.baskets[100].bad_critical == 0 and env.bank.baskets[100].coverage == 10
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_kill_after_scanner_skip(dut):
+    """The scanner steps over a leg held in the speculation buffer, then the frame is killed and undone."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    leg = 120
+    lists.add(leg, 3, 17, critical=1)
+    lists.add(leg, 4, -9)
+    lists.add(121, 3, 5)
+    lists.add(121, 4, 1000, etf=1)
+    await configure(env, [leg, 121], lists)
+
+    # Commit a base price on both legs
+    for index in (leg, 121):
+        record = quote(index, REF, REF + 100)
+        env.model.commit(record)
+        env.send(record)
+    await env.settle()
+    scanner = dut.u_leg.u_scanner
+    position = scanner.scan_leg.value.to_unsigned()
+    dut._log.info("scanner at leg %d after setup", position)
+    assert position < leg - 8, "setup too slow for the scanner"
+
+    # Hold a quote and a halt of the leg under slot 2
+    env.set_slot(2, SLOT_SPEC)
+    chain = [quote(leg, REF + 4_000, REF + 4_300, spec=1, slot=2, tag=0x52),
+             Record(leg=leg, rtype=REC_HALT, spec=1, slot=2, tag=0x52)]
+    committed = env.model.leg(leg).copy()
+    buffered = committed
+    ticks = []
+    start = len(env.updates)
+    for record in chain:
+        buffered, verdict, walk = env.model.apply(record, base=buffered)
+        assert verdict is None and walk is not None
+        ticks.append(walk)
+        env.send(record)
+    await env.drain_records()
+    await env.cycles(8)
+    assert len(env.walks) == 4 and all(walk_matches(got, want) for got, want in zip(env.walks[2:], ticks)), \
+        f"speculative walks {env.walks[2:]}, want {ticks}"
+
+    # Wait for the scanner to step over the buffered leg
+    skipped = None
+    for _ in range(leg * 16 + 400):
+        await RisingEdge(dut.clk)
+        if scanner.scan_leg.value.to_unsigned() == leg and dut.u_leg.scan_advance.value == 1:
+            skipped = dut.u_leg.scan_hit.value == 1
+            break
+    else:
+        raise Watchdog("scanner did not reach the leg")
+    assert skipped, "the scanner visited a leg held in the speculation buffer"
+    await env.cycles(32)
+    assert scanner.scan_leg.value.to_unsigned() > leg
+    state = await env.read_state(leg)
+    assert state["in_buffer"] == 1 and state["bid"] == committed.bid, "committed state changed under speculation"
+    dut._log.info("scanner stepped over leg %d, now at leg %d", leg, scanner.scan_leg.value.to_unsigned())
+
+    # Kill the frame and check the undo against the model
+    before = len(env.walks)
+    env.set_slot(2, SLOT_KILL)
+    await env.settle()
+    undo = Walk(WALK_UNDO, leg, committed.bid - buffered.bid, committed.ask - buffered.ask, committed.bid,
+                committed.ask, fresh_change(buffered.counted_fresh, committed.counted_fresh))
+    got = env.walks[before:]
+    assert len(got) == 1 and walk_matches(got[0], undo), f"undo walks {got}, want {undo}"
+    assert (got[0]["spec"], got[0]["slot"], got[0]["tag"]) == (1, 2, 0x52)
+    dut._log.info("undo d_bid %d d_ask %d fresh %d", got[0]["d_bid"], got[0]["d_ask"], got[0]["fresh"])
+    assert env.event_count("UNDO") == 1
+    env.set_slot(2, SLOT_FREE)
+    check_updates(env, ticks + [undo], start=start)
+    check_baskets(env)
+    await check_legs(env, [leg, 121])
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
