@@ -55,15 +55,12 @@ Missed targets and checks not run
 Cover points not hit
 --------------------
 
-``make coverage`` reports each point below as a known miss. In the last run of every CI bench under Verilator (default seed,
-with the ``top`` bench run again on its own after its former time limit stopped it) 269 of 273 points were hit.
-``sng_leg_state_cov.c_kill_scan_skipped``, one of the four misses of that run, is now hit by the slice bench.
-
-- ``cover::cg_verdict_reason.cp_reason.length``, ``cover::cg_verdict_reason.x_copy_reason.copy_a_x_length`` and
-  ``cover::cg_verdict_reason.x_copy_reason.copy_b_x_length``: a length kill is found at byte 5 of the UDP header,
-  before the frame has queued a record, so the frame never takes a frame number and sends no verdict. The tracker's
-  verdict can still name this reason, but no frame that the interface description allows reaches it. The tests of
-  ``top_kill`` raise the kill on both copies and check that no verdict follows.
+None listed. In the last run of every CI bench under Verilator (default seed, with the ``top`` bench run again on
+its own after its former time limit stopped it) 269 of 273 points were hit. Three of the four misses were the
+verdict reason bins for a length kill, which have since been removed with the length code of the verdict, because a
+length kill is found on the beat that holds byte 5 of the UDP header, before any record of the frame can be queued.
+The fourth, ``sng_leg_state_cov.c_kill_scan_skipped``, is now hit by the slice bench. The full set of benches has
+not been run again since these changes.
 
 Open design points
 ------------------

@@ -87,7 +87,6 @@ package sng_ingress_parser_pkg;
 
   function automatic verdict_reason_e outcome_reason(input parse_outcome_e outcome);
     case (outcome)
-      OUT_KILL_LENGTH:   return VR_LENGTH;
       OUT_KILL_TRUNC:    return VR_TRUNC;
       OUT_KILL_MAXLEN:   return VR_MAXLEN;
       OUT_KILL_UDP_CSUM: return VR_UDP_CSUM;

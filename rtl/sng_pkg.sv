@@ -110,11 +110,11 @@ package sng_pkg;
     logic [BUCKET_W-1:0]     bucket1;
   } lane_rec_t;
 
-  // Verdict side path
+  // Verdict side path. Code 2 is unused, because a length kill is found before a frame can queue a record and
+  // take a number.
   typedef enum logic [3:0] {
     VR_COMMIT   = 4'd0,
     VR_FCS      = 4'd1,
-    VR_LENGTH   = 4'd2,
     VR_TRUNC    = 4'd3,
     VR_MAXLEN   = 4'd4,
     VR_UDP_CSUM = 4'd5,

@@ -68,7 +68,6 @@ module sng_venue_pipe_cov
     cp_reason: coverpoint reason {
       bins commit = {VR_COMMIT};
       bins fcs = {VR_FCS};
-      bins length = {VR_LENGTH};
       bins trunc = {VR_TRUNC};
       bins maxlen = {VR_MAXLEN};
       bins udp_csum = {VR_UDP_CSUM};
