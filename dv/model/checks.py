@@ -85,6 +85,7 @@ class OutputChecker:
                                    f"match no frame of the tag sent before them ({[str(t) for t in triggers][:4]})")
                 continue
             matched[id(chosen)] = (chosen, triggers)
+            self._check_held(chosen, triggers, cycle)
 
         expected = defaultdict(list)
         for frame, trigger in self.model.triggers:
@@ -109,12 +110,28 @@ class OutputChecker:
                     if not self._justified(frame, basket, side, price):
                         self.errors.append(f"lane {frame.lane} frame {frame.index}: trigger basket {basket} "
                                            f"side {side} price {price} not justified by the model")
+        windowed = {twin_class(frame) for frame in self.model.numbered_frames() if frame.in_window}
         for (venue, records), (seen, wanted) in classes.items():
             if self.exact or (venue, records) in self.exact_classes:
+                if (venue, records) in windowed:
+                    self.errors.append(f"venue {venue} frame with {records[0] if records else None}: evaluated "
+                                       f"while the gap inhibit may or may not hold, so it cannot be compared")
+                    continue
                 if Counter(seen) != Counter(wanted):
                     first = records[0] if records else None
                     self.errors.append(f"venue {venue} frame with {first}: triggers {sorted(seen)}, "
                                        f"expected {sorted(wanted)}")
+
+    def _check_held(self, frame, triggers, cycle):
+        start = frame.start_cycle
+        if start is None:
+            return
+        for gap in self.model.inhibit.gaps:
+            if gap.declared_high <= start and cycle <= gap.held_until:
+                self.errors.append(f"tag {frame.tag:#04x}: trigger at cycle {cycle} from a frame begun at {start}, "
+                                   f"after a gap declared by {gap.declared_high} whose inhibit holds until at least "
+                                   f"{gap.held_until} ({[str(t) for t in triggers][:4]})")
+                return
 
     def _justified(self, frame, basket, side, price):
         """The condition held at the price in a state the bank could have reached.

@@ -1,8 +1,9 @@
 # Record-level model of the whole block
 
-from collections import defaultdict, deque
+from collections import Counter, defaultdict, deque
 from dataclasses import dataclass, field
 
+from .inhibit import GapInhibit, HELD, UNKNOWN
 from .parser import FrameCheck, LaneFilter
 from .records import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, KNOWN_TYPES
 from .state import ACC_BITS, Tables, wrap_signed, SCALED_BITS
@@ -44,10 +45,17 @@ class Frame:
     legs: set = field(default_factory=set)
     baskets: set = field(default_factory=set)
     source: object = None           # the stimulus item, for its start cycle
+    arrival: int = 0                # model cycle at which the frame was handed over
+    in_window: bool = False         # a side would have fired while the gap inhibit may have ended
 
     @property
     def start_cycle(self):
         return getattr(self.source, "start_cycle", None)
+
+    @property
+    def earliest_cycle(self):
+        start = self.start_cycle
+        return self.arrival if start is None else start
 
     @property
     def tag(self):
@@ -108,7 +116,10 @@ class InavModel:
         self.triggers = []                      # expected committed triggers in model order
         self.optional = []                      # triggers that may or may not appear
         self.history = defaultdict(list)        # basket -> [Step] in model order
-        self.gap_inhibit = False
+        self.inhibit = GapInhibit()
+        self.inhibit.revisit_legs = max(Counter(slice_index for slice_index, _ in tables.legs).values(), default=0)
+        self.clock = lambda: 0                  # current cycle, set by a bench that has one
+        self.gap_hold = 0
         self.trigger_enable = True
         self.exact = True                       # every evaluation is predicted exactly
         self.log = []
@@ -122,15 +133,21 @@ class InavModel:
         if outcome.numbered:
             number = self.frame_count[lane]
             self.frame_count[lane] = (self.frame_count[lane] + 1) & 0xFF
-        frame = Frame(lane, len(self.frames[lane]), number, outcome)
+        frame = Frame(lane, len(self.frames[lane]), number, outcome, arrival=self.clock())
         self.frames[lane].append(frame)
+        self.inhibit.busy(frame.arrival)
         for record in outcome.records[:outcome.pushed]:
             self.lane_queue[lane].append((record, frame))
         self._run_tracker()
         return frame
 
     def settle(self):
-        """Declare every gap still held, as the block does once the hold time runs out."""
+        """Declare every gap still held, as the block does once the hold time runs out.
+
+        Call it at a quiet point, where the block has drained and declared those gaps.
+        """
+        now = self.clock()
+        self.inhibit.quiet(now)
         while True:
             self._run_tracker()
             held = [lane for lane in range(LANES) if self.lane_queue[lane]]
@@ -150,12 +167,16 @@ class InavModel:
             channel.gap_epoch = (channel.gap_epoch + 1) & GAP_EPOCH_MASK
             channel.next_seq = record.seq
             self.counters.add(("track", venue, "GAP"))
-            self.gap_inhibit = True
+
+            # Either copy may declare, no sooner than the hold time after its frame started
+            starts = [waiting.earliest_cycle for twin in (2 * venue, 2 * venue + 1)
+                      for queued, waiting in self.lane_queue[twin] if queued.channel == record.channel]
+            self.inhibit.declare(min(starts) + self.gap_hold, now)
             self._note(f"gap declared on venue {venue} channel {record.channel} at seq {record.seq}")
             self._update_epochs(venue, record.channel, channel.gap_epoch)
 
-    def sweep_done(self):
-        self.gap_inhibit = False
+    def inhibit_state(self):
+        return self.inhibit.state(self.clock())
 
     # Scanner and scrubber
     def mark_stale(self, key):
@@ -324,7 +345,8 @@ class InavModel:
     # Fan-out, banks and resolver
     def _apply_walk(self, leg, d_bid, d_ask, fresh_change, frame, key=None, status=False):
         key = key or next(k for k, v in self.tables.legs.items() if v is leg)
-        inhibited = fresh_change < 0 or self.gap_inhibit
+        gap_state = self.inhibit_state()
+        inhibited = fresh_change < 0 or gap_state == HELD
         for entry in self.tables.entries(key):
             basket = self.tables.baskets[entry.basket]
             if frame is not None:
@@ -348,9 +370,10 @@ class InavModel:
             etf = after[4:] if entry.etf else None
             delta = tuple(a - b for a, b in zip(after[:4], before[:4]))
             self.history[entry.basket].append(Step(frame, before, delta, etf))
-            self._evaluate(entry.basket, basket, frame, inhibited, can_fire=not status)
+            self._evaluate(entry.basket, basket, frame, inhibited, can_fire=not status,
+                           window=gap_state == UNKNOWN)
 
-    def _evaluate(self, number, basket, frame, inhibited, can_fire):
+    def _evaluate(self, number, basket, frame, inhibited, can_fire, window=False):
         conditions = basket.conditions()
         raw = (basket.etf_raw_ask, basket.etf_raw_bid)
         if inhibited:
@@ -365,6 +388,9 @@ class InavModel:
             elif can_fire and basket.armed[side] and basket.gates_open() and self.trigger_enable:
                 basket.armed[side] = False
                 self.triggers.append((frame, Trigger(frame.tag, number, side, raw[side])))
+                if window:
+                    frame.in_window = True
+                    self.counters.maybe(("out", 0, "BLOCKED"))
 
     def _note(self, text):
         self.log.append(text)

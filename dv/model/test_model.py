@@ -216,3 +216,82 @@ def test_maxlen_stops_queueing_on_its_beat():
     length = u.frame(0, records[:2], FrameFaults(udp_length=8 + 32 * 2 + 4))
     dropped = model.frame(0, length.data)
     assert (dropped.verdict, dropped.number, dropped.outcome.events.get("KILL_LENGTH")) == ("drop", None, 1)
+
+
+def gap_on_member(u, model, clock):
+    """A basket that fires when L rises, a gap declared on L's channel, and L rebuilt by a snapshot."""
+    model.frame(0, u.frame(0, [u.quote("E", P - 200, P + 50)]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    u.quote("L", P, P + 100)
+    clock[0] = 1000
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    clock[0] = 2000
+    model.settle()
+    clock[0] = 3000
+    return model.frame(0, u.frame(0, [u.snapshot("L", P + 200, P + 300)]).data)
+
+
+def test_gap_inhibit_holds_for_a_sweep():
+    from model.inhibit import HELD, UNKNOWN, OPEN, SWEEP_CYCLES
+    u = Universe(seed=12)
+    pair(u, 0)
+    model = start(u)
+    clock = [0]
+    model.clock = lambda: clock[0]
+    model.gap_hold = 200
+    held = gap_on_member(u, model, clock)
+    gap = model.inhibit.gaps[0]
+    assert (gap.declared_low, gap.declared_high) == (1200, 2000)
+    assert gap.held_until == 1201 + 2559 * 16
+    assert model.inhibit_state() == HELD and not model.expected_triggers()
+    assert model.counters.bounds(("out", 0, "BLOCKED")) == (1, 1)
+
+    # Between the two ends either outcome is allowed, so the frame cannot be compared exactly
+    clock[0] = gap.held_until + 1
+    assert model.inhibit_state() == UNKNOWN
+    maybe = model.frame(0, u.frame(0, [u.quote("L", P + 250, P + 350)]).data)
+    assert maybe.in_window and [t.tag for t in model.expected_triggers()] == [maybe.tag]
+
+    assert model.inhibit.released_by() is None
+    model.settle()
+    end = model.inhibit.released_by()
+    assert end >= 2000 + 2 * SWEEP_CYCLES + gap.held_until + 1 - 3000
+    clock[0] = end
+    assert model.inhibit_state() == OPEN
+    model.frame(0, u.frame(0, [u.quote("L", P - 500, P - 400)]).data)
+    fired = model.frame(0, u.frame(0, [u.quote("L", P + 300, P + 400)]).data)
+    assert not fired.in_window and model.expected_triggers()[-1].tag == fired.tag
+
+
+def test_busy_period_delays_the_latest_end():
+    u = Universe(seed=13)
+    pair(u, 0)
+    model = start(u)
+    clock = [0]
+    model.clock = lambda: clock[0]
+    gap_on_member(u, model, clock)
+    assert model.inhibit.released_by() is None
+    clock[0] = 3500
+    model.settle()
+    assert model.inhibit.gaps[0].stall == 500
+    assert model.inhibit.released_by() == 2000 + 2 * 40_960 + 500 + model.inhibit.revisit + 1024
+
+
+def test_checker_rejects_trigger_while_the_gap_inhibit_holds():
+    from types import SimpleNamespace
+    from model.checks import OutputChecker, TRIGGER, COMMIT
+    u = Universe(seed=14)
+    pair(u, 0)
+    model = start(u)
+    clock = [0]
+    model.clock = lambda: clock[0]
+    held = gap_on_member(u, model, clock)
+    held.source = SimpleNamespace(start_cycle=3000)
+    early = OutputChecker(model, exact=False)
+    early.message(TRIGGER, held.tag, 0, 0, P + 50, cycle=3100)
+    early.message(COMMIT, held.tag, 0, 0, 0, cycle=3110)
+    assert any("inhibit" in error for error in early.finish())
+    late = OutputChecker(model, exact=False)
+    late.message(TRIGGER, held.tag, 0, 0, P + 50, cycle=model.inhibit.gaps[0].held_until + 1)
+    late.message(COMMIT, held.tag, 0, 0, 0, cycle=model.inhibit.gaps[0].held_until + 2)
+    assert late.finish() == []

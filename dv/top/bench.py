@@ -83,6 +83,8 @@ class TopTest(uvm_test):
         await host.write("CTRL", ctrl)
         model = InavModel(universe.tables, universe.filters)
         model.trigger_enable = trigger_enable
+        model.clock = cycle_now
+        model.gap_hold = universe.gap_hold
         self.model = model
         self.env.board.start(model, self.exact)
         self.say(f"bring-up done, {host.table_ops} table commands")
@@ -128,6 +130,17 @@ class TopTest(uvm_test):
                 break
             self.watchdog.progress()
         self.model.settle()
+
+    async def wait_gap_inhibit(self):
+        """Drains the block, then waits until no declared gap can still hold the trigger inhibit."""
+        await self.quiesce()
+        end = self.model.inhibit.released_by()
+        if end is None:
+            return
+        self.say(f"waiting for the scanners' sweep after the gaps, until cycle {end}")
+        while cycle_now() < end:
+            await ClockCycles(self.dut.clk, min(1000, end - cycle_now()))
+            self.watchdog.progress()
 
     async def check_outputs(self):
         errors = self.env.board.checker.finish()

@@ -425,11 +425,7 @@ class HaltLostInGapTest(TopTest, Steps):
         self.model.settle()
         await self.frame([u.snapshot("L", P, P + 100, halted=True)], lanes=(0, 1))
         await self.frame([u.snapshot("K", P + 20, P + 120)], lanes=(0, 1))
-        self.say("waiting for the scanners' sweep after the gap")
-        for _ in range(48):
-            await ClockCycles(self.dut.clk, 1000)
-            self.watchdog.progress()
-        self.model.sweep_done()
+        await self.wait_gap_inhibit()
 
         channel = await host.read_channel(0, 2)
         self.say(f"channel 0/2 after the gap: {channel}")
@@ -514,7 +510,9 @@ class RandomTrafficTest(TopTest, Steps):
         await traffic.open()
         await traffic.run(self.events)
         await self.quiesce()
-        await traffic.after_gaps()
+        rng = random.Random(self.seed * 100)
+        if await traffic.after_gaps(rng):
+            await traffic.probe("probe after the gaps", rng)
 
 
 @pyuvm.test()

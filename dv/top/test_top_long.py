@@ -118,11 +118,8 @@ class SnapshotBeforeGapTest(TopTest, Steps):
         await self.send([walk, snapshot, after])
         await ClockCycles(self.dut.clk, 1500)
         self.model.settle()
-        self.say("gap declared behind the long walk, waiting for the sweep")
-        for _ in range(48):
-            await ClockCycles(self.dut.clk, 1000)
-            self.watchdog.progress()
-        self.model.sweep_done()
+        self.say("gap declared behind the long walk")
+        await self.wait_gap_inhibit()
         item = u.instruments["S"]
         leg = await self.env.host.read_leg_state(item.slice, item.leg)
         self.say(f"leg S after the gap: {leg}")

@@ -20,9 +20,6 @@ from traffic import RandomTraffic, hot_leg_universe, line_rate_universe
 HOT_LEG_TARGET = 560
 LINE_RATE_PERIOD = 10.05
 TRIGGER_QUEUE = 128
-SCANNER_SWEEP = 40_960
-QUIET_THRESHOLD = 1 << 62
-FIRE_THRESHOLD = -(1 << 62)
 
 
 @pyuvm.test()
@@ -321,7 +318,6 @@ class RandomProbeTest(TopTest, Steps):
     async def scenario(self):
         traffic = self.traffic = RandomTraffic(self, self.seed, gaps=self.gaps, baskets=self.baskets)
         self.universe = traffic.universe
-        self.swept_gaps = 0
         await self.bring_up(self.universe)
         await traffic.open()
         for round_index in range(self.rounds):
@@ -329,101 +325,13 @@ class RandomProbeTest(TopTest, Steps):
             await self.quiesce()
             await self.probe(round_index)
 
-    def gaps_declared(self):
-        return sum(self.model.counters.low.get(("track", venue, "GAP"), 0) for venue in range(2))
-
-    async def close_gaps(self):
-        """Ends every channel that lost its last sequence numbers with a heartbeat, so its gap is declared now."""
-        u = self.universe
-        lost = [(venue, channel) for (venue, channel), following in sorted(u.sequence.items())
-                if (venue, channel) in self.model.channels and self.model.channels[(venue, channel)].synced
-                and self.model.channels[(venue, channel)].next_seq < following]
-        for venue, channel in lost:
-            await self.frame([u.heartbeat(venue, channel)], lanes=(2 * venue, 2 * venue + 1))
-        if lost:
-            await self.quiesce()
-
-        # The probe is exact only while the block's gaps and kills are the model's
-        values = await self.env.host.read_counters(("parse", "track"))
-        for lane in range(4):
-            got = values[("parse", lane, "KILL_OVERFLOW")]
-            assert got == 0, f"lane {lane} killed {got} frames for overflow, which the model does not predict"
-        for venue in range(2):
-            got = values[("track", 2 * venue, "GAP")] + values[("track", 2 * venue + 1, "GAP")]
-            want = self.model.counters.low.get(("track", venue, "GAP"), 0)
-            assert got == want, f"venue {venue} declared {got} gaps, the model {want}"
-        # A sweep begun after the gap can start up to one sweep later, so wait for two
-        if self.gaps_declared() > self.swept_gaps:
-            self.say(f"{self.gaps_declared()} gaps declared, waiting for the scanners' sweep")
-            for _ in range((2 * SCANNER_SWEEP + 2048) // 1000):
-                await ClockCycles(self.dut.clk, 1000)
-                self.watchdog.progress()
-            self.model.sweep_done()
-            self.swept_gaps = self.gaps_declared()
-
-    async def set_thresholds(self, configs):
-        for number, config in configs.items():
-            await self.env.host.write_basket_config(number, config)
-            self.model.tables.baskets[number].config = config
-
-    async def send_exact(self, by_venue):
-        """Sends one frame per record list on both lanes of its venue, all at once, and compares them exactly."""
-        items = []
-        for venue, frames in by_venue.items():
-            for records in frames:
-                items += [self.item(lane, self.universe.frame(lane, records), idle_after=8)
-                          for lane in (2 * venue, 2 * venue + 1)]
-        await self.send(items)
-        checker = self.env.board.checker
-        for item in items:
-            checker.exact_classes.add(checker._twin_class(item.frame))
-        await self.quiesce()
-        return items
-
-    def moved_snapshot(self, name, rng):
-        item = self.universe.instruments[name]
-        leg = self.model.tables.legs[(item.slice, item.leg)]
-        while True:
-            bid = leg.reference + rng.randint(-2000, 2000)
-            if bid != leg.bid and bid > 0:
-                break
-        return self.universe.snapshot(name, bid, bid + 100)
-
     async def probe(self, round_index):
-        u, model = self.universe, self.model
         rng = random.Random(self.seed * 100 + round_index)
-        await self.close_gaps()
-        original = {number: model.tables.baskets[number].config for number in u.baskets}
-
-        # Re-arm every side and make every leg fresh
-        await self.set_thresholds({n: BasketConfig(c.enable, QUIET_THRESHOLD, QUIET_THRESHOLD, c.coverage_threshold)
-                                   for n, c in original.items()})
-        frames = {}
-        for venue in range(2):
-            names = [n for n in self.traffic.legs[venue]]
-            frames[venue] = [[self.moved_snapshot(n, rng) for n in names[start:start + 4]]
-                             for start in range(0, len(names), 4)]
-        await self.send_exact(frames)
-
-        # Fire both sides of every basket from its ETF
-        await self.set_thresholds({n: BasketConfig(c.enable, FIRE_THRESHOLD, FIRE_THRESHOLD, c.coverage_threshold)
-                                   for n, c in original.items()})
-        etfs = {venue: [[self.moved_snapshot(n, rng)] for n in self.traffic.legs[venue] if n.startswith("ETF")]
-                for venue in range(2)}
-        start = len(self.env.board.messages)
-        blocked = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
-        items = await self.send_exact(etfs)
-        blocked = await self.env.host.read(counter_address("out", 0, "BLOCKED")) - blocked
-        tags = {item.frame.tag for item in items}
-        seen = sum(1 for m in self.env.board.messages[start:] if m.kind == 0 and m.tag in tags)
-        frames_sent = {id(item.frame) for item in items}
-        wanted = sum(1 for frame, _ in model.triggers if id(frame) in frames_sent)
-        ready = sum(1 for n in u.baskets if model.tables.baskets[n].gates_open())
-        self.say(f"probe {round_index}: {ready} of {len(u.baskets)} baskets open, {wanted} triggers expected, "
-                 f"{seen} seen, {blocked} sides blocked")
-        assert wanted == 2 * ready, f"the model fires {wanted} sides of {ready} open baskets"
-        assert seen == wanted, f"probe {round_index}: {seen} triggers, expected {wanted}"
-        await self.set_thresholds(original)
+        if self.gaps:
+            await self.traffic.after_gaps(rng)
+        else:
+            await self.traffic.close_gaps()
+        await self.traffic.probe(f"probe {round_index}", rng)
 
 
 @pyuvm.test()

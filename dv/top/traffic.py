@@ -4,12 +4,20 @@ import random
 
 from cocotb.triggers import ClockCycles
 
+from env import cycle_now
 from model import BasketConfig, Record
+from model.inhibit import HELD
 from model.records import QUOTE
+from regs import counter_address
 from steps import P
 from wire import FrameFaults
 
-SWEEP_CYCLES = 45_000
+QUIET_THRESHOLD = 1 << 62
+FIRE_THRESHOLD = -(1 << 62)
+
+# Fire the held probe this long before the inhibit may end, which leaves room for the threshold
+# writes, the ETF snapshots and the drain that must all fall inside the held part.
+HELD_PROBE_LEAD = 9000
 
 
 def hot_leg_universe(universe, firing=(0, 1023)):
@@ -73,6 +81,7 @@ class RandomTraffic:
         self.universe.shuffle_slices()
         self.price = {}
         self.legs = {0: [], 1: []}
+        self.gaps_seen = 0
         self._build(legs_per_channel, baskets, shadow)
 
     def _build(self, legs_per_channel, baskets, shadow):
@@ -191,14 +200,129 @@ class RandomTraffic:
         self.test.say(f"{len(items)} frames queued")
         return await self.test.send(items, wait=wait)
 
-    async def after_gaps(self):
-        gaps = sum(self.test.model.counters.low.get(("track", venue, "GAP"), 0) for venue in range(2))
-        if gaps:
-            self.test.say(f"{gaps} gaps declared, waiting for the scanners' sweep")
-            for _ in range(SWEEP_CYCLES // 1000):
-                await ClockCycles(self.test.dut.clk, 1000)
-                self.test.watchdog.progress()
-            self.test.model.sweep_done()
+    def gaps_declared(self):
+        return sum(self.test.model.counters.low.get(("track", venue, "GAP"), 0) for venue in range(2))
+
+    async def close_gaps(self):
+        """Ends every channel that lost its last sequence numbers with a heartbeat, so its gap is declared now."""
+        test, u, model = self.test, self.universe, self.test.model
+        lost = [(venue, channel) for (venue, channel), following in sorted(u.sequence.items())
+                if (venue, channel) in model.channels and model.channels[(venue, channel)].synced
+                and model.channels[(venue, channel)].next_seq < following]
+        for venue, channel in lost:
+            await test.frame([u.heartbeat(venue, channel)], lanes=(2 * venue, 2 * venue + 1))
+        if lost:
+            await test.quiesce()
+
+        # The probes are exact only while the block's gaps and kills are the model's
+        values = await test.env.host.read_counters(("parse", "track"))
+        for lane in range(4):
+            got = values[("parse", lane, "KILL_OVERFLOW")]
+            assert got == 0, f"lane {lane} killed {got} frames for overflow, which the model does not predict"
+        for venue in range(2):
+            got = values[("track", 2 * venue, "GAP")] + values[("track", 2 * venue + 1, "GAP")]
+            want = model.counters.low.get(("track", venue, "GAP"), 0)
+            assert got == want, f"venue {venue} declared {got} gaps, the model {want}"
+
+    async def set_thresholds(self, configs):
+        for number, config in configs.items():
+            await self.test.env.host.write_basket_config(number, config)
+            self.test.model.tables.baskets[number].config = config
+
+    async def send_exact(self, by_venue):
+        """Sends one frame per record list on both lanes of its venue, all at once, and compares them exactly."""
+        test = self.test
+        items = []
+        for venue, frames in by_venue.items():
+            for records in frames:
+                items += [test.item(lane, self.universe.frame(lane, records), idle_after=8)
+                          for lane in (2 * venue, 2 * venue + 1)]
+        await test.send(items)
+        checker = test.env.board.checker
+        for item in items:
+            checker.exact_classes.add(checker._twin_class(item.frame))
+        await test.quiesce()
+        return items
+
+    def moved_snapshot(self, name, rng):
+        item = self.universe.instruments[name]
+        leg = self.test.model.tables.legs[(item.slice, item.leg)]
+        while True:
+            bid = leg.reference + rng.randint(-2000, 2000)
+            if bid != leg.bid and bid > 0:
+                break
+        return self.universe.snapshot(name, bid, bid + 100)
+
+    async def rearm(self, rng):
+        """Re-arms every side and makes every leg fresh, unless the inhibit holds."""
+        original = {number: self.test.model.tables.baskets[number].config for number in self.universe.baskets}
+        await self.set_thresholds({n: BasketConfig(c.enable, QUIET_THRESHOLD, QUIET_THRESHOLD, c.coverage_threshold)
+                                   for n, c in original.items()})
+        frames = {venue: [[self.moved_snapshot(n, rng) for n in self.legs[venue][start:start + 4]]
+                          for start in range(0, len(self.legs[venue]), 4)]
+                  for venue in range(2)}
+        await self.send_exact(frames)
+        await self.set_thresholds(original)
+
+    async def fire(self, label, rng):
+        """Fires both sides of every basket from its ETF; returns the sides expected, seen and open."""
+        test, model = self.test, self.test.model
+        original = {number: model.tables.baskets[number].config for number in self.universe.baskets}
+        await self.set_thresholds({n: BasketConfig(c.enable, FIRE_THRESHOLD, FIRE_THRESHOLD, c.coverage_threshold)
+                                   for n, c in original.items()})
+        etfs = {venue: [[self.moved_snapshot(n, rng)] for n in self.legs[venue] if n.startswith("ETF")]
+                for venue in range(2)}
+        start = len(test.env.board.messages)
+        blocked = await test.env.host.read(counter_address("out", 0, "BLOCKED"))
+        items = await self.send_exact(etfs)
+        blocked = await test.env.host.read(counter_address("out", 0, "BLOCKED")) - blocked
+        tags = {item.frame.tag for item in items}
+        seen = sum(1 for m in test.env.board.messages[start:] if m.kind == 0 and m.tag in tags)
+        frames_sent = {id(item.frame) for item in items}
+        wanted = sum(1 for frame, _ in model.triggers if id(frame) in frames_sent)
+        ready = sum(1 for n in self.universe.baskets if model.tables.baskets[n].gates_open())
+        test.say(f"{label}: {ready} of {len(self.universe.baskets)} baskets open, {wanted} triggers expected, "
+                 f"{seen} seen, {blocked} sides blocked")
+        await self.set_thresholds(original)
+        return wanted, seen, ready
+
+    async def probe(self, label, rng):
+        """Re-arms every enabled basket and fires it once; every open basket must fire both sides."""
+        await self.rearm(rng)
+        wanted, seen, ready = await self.fire(label, rng)
+        assert wanted == 2 * ready, f"the model fires {wanted} sides of {ready} open baskets"
+        assert seen == wanted, f"{label}: {seen} triggers, expected {wanted}"
+
+    async def after_gaps(self, rng):
+        """Checks that the gaps' inhibit still holds shortly before it may end, then waits until it must have.
+
+        Returns whether any gap was declared since the last call.
+        """
+        test, model = self.test, self.test.model
+        if not self.gaps:
+            return False
+        await self.close_gaps()
+        if len(model.inhibit.gaps) == self.gaps_seen:
+            return False
+        self.gaps_seen = len(model.inhibit.gaps)
+        held_until = model.inhibit.held_until()
+        test.say(f"{self.gaps_declared()} gaps declared, the inhibit holds until at least cycle {held_until}")
+
+        # Fire every basket while the inhibit must still hold
+        await self.rearm(rng)
+        fire_at = held_until - HELD_PROBE_LEAD
+        assert cycle_now() <= fire_at, f"no room for the held probe, cycle {cycle_now()} is past {fire_at}"
+        while cycle_now() < fire_at:
+            await ClockCycles(test.dut.clk, min(1000, fire_at - cycle_now()))
+            test.watchdog.progress()
+        assert model.inhibit_state() == HELD
+        wanted, seen, ready = await self.fire("held probe", rng)
+        assert cycle_now() <= held_until, f"the held probe drained at cycle {cycle_now()}, after {held_until}"
+        assert wanted == 0, f"the model fires {wanted} sides while the inhibit holds"
+        assert seen == 0, f"held probe: {seen} triggers while the inhibit must hold"
+
+        await test.wait_gap_inhibit()
+        return True
 
     def swap_done(self):
         tables = self.test.model.tables
