@@ -446,6 +446,45 @@ class HaltLostInGapTest(TopTest, Steps):
 
 
 @pyuvm.test()
+class GapInhibitWindowTest(TopTest, Steps):
+    """A gap inhibits triggers for at least one scanner sweep and releases them within two."""
+
+    cycle_budget = 300_000
+    idle_budget = 60_000
+
+    async def scenario(self):
+        u = self.universe = Universe(seed=22, gap_hold=200)
+        pair(u, 0)
+        await self.bring_up(u)
+        await self.frame([u.quote("E", P - 200, P + 50)], lanes=(0, 1))
+        await self.frame([u.quote("L", P, P + 100)], lanes=(0, 1))
+
+        # Lose one sequence number of L's channel on both copies
+        u.quote("L", P, P + 100)
+        await self.frame([u.quote("L", P, P + 100)], lanes=(0, 1), settle=600)
+        await self.quiesce()
+        held_until = self.model.inhibit.held_until()
+        self.say(f"gap declared, the inhibit holds until at least cycle {held_until}")
+
+        # Rebuild L, then raise it shortly before the inhibit may end
+        await self.frame([u.snapshot("L", P + 200, P + 300)], lanes=(0, 1))
+        while cycle_now() < held_until - 2000:
+            await ClockCycles(self.dut.clk, min(1000, held_until - 2000 - cycle_now()))
+            self.watchdog.progress()
+        await self.frame([u.quote("L", P + 210, P + 310)], lanes=(0, 1))
+        assert cycle_now() <= held_until, f"the last held tick ended at cycle {cycle_now()}"
+        assert not self.triggers(), "a trigger left while the gap inhibit must hold"
+
+        # Once the inhibit must have ended, the still armed side fires
+        await self.wait_gap_inhibit()
+        items = await self.frame([u.quote("L", P + 220, P + 320)], lanes=(0, 1))
+        tags = {item.frame.tag for item in items}
+        fired = [m for m in self.triggers() if m.tag in tags]
+        self.say(f"after the inhibit: {len(fired)} triggers")
+        assert len(fired) == 1, f"{len(fired)} triggers after the inhibit, expected 1"
+
+
+@pyuvm.test()
 class HotLegTest(TopTest, Steps):
     """A leg on all 1,024 baskets, with the first and last basket on its list firing."""
 
