@@ -39,13 +39,20 @@ Missed targets and checks not run
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
 - Rule-based random tests do not check for a missing trigger during their bursts, because the order of updates
-  from different legs is free. In ``top_traffic`` a missing trigger is caught only by the exact probes at drained
-  quiet points, where every enabled basket is re-armed and then fired once from its ETF.
-- The reference model lifts the trigger inhibit of a gap 45,000 cycles after the gap, but a scanner sweep begun after
-  the gap can end up to two sweeps (about 82,000 cycles) after it. A probe of ``RandomProbeTest`` (bench
-  ``top_traffic``, seed 601) fired 51,000 cycles or more after the last gap made no trigger, so the probes now wait
-  two sweeps. The rule-based random tests of ``top`` and ``top_long`` still use 45,000 cycles and would not notice a
-  longer inhibit.
+  from different legs is free. In ``top_traffic`` and ``top_long::RandomGapsTest`` a missing trigger is caught only
+  by the exact probes at drained quiet points, where every enabled basket is re-armed and then fired once from its
+  ETF.
+- The end of a gap's trigger inhibit is checked only against a window, because the ports do not show where each
+  scanner is in its sweep. The model takes the inhibit as held until 40,945 cycles after the earliest cycle at which
+  the gap can have been declared, and as ended two sweeps (81,920 cycles) after the quiet point where the test
+  declares it, plus every cycle of traffic after that point, 16 cycles for each leg of the fullest slice and 1,024
+  cycles (see Model limits in the top-level testbench notes). An inhibit that ends inside the window passes.
+  Within a burst the model learns of a gap only at the next quiet point, so only triggers of frames begun after
+  that point are judged against the held part. ``top::GapInhibitWindowTest`` ticks a leg 2,000 cycles before the
+  window opens and once after it closes. The random tests with gaps (``top_long::RandomGapsTest``,
+  ``top_traffic::RandomProbeTest`` and ``top_traffic::RandomProbeGapsTest``) fire every basket 9,000 cycles before
+  the window opens and probe again after it closes. An inhibit that ends more than about 2,000 cycles early, or
+  that lasts past the window, therefore fails. The random tests of ``top`` declare no gaps.
 - A declared gap holds both lanes of its venue for ``GAP_HOLD`` cycles. Random traffic whose gaps follow each other
   closely fills the lane record queue, and frames are killed for overflow, which the model does not predict (seed 603
   with 160 events in one burst: nine gaps on venue 1 within 1,600 cycles, two frames killed on lane 2). The random
