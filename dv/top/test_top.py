@@ -475,6 +475,11 @@ class GapInhibitWindowTest(TopTest, Steps):
         assert cycle_now() <= held_until, f"the last held tick ended at cycle {cycle_now()}"
         assert not self.triggers(), "a trigger left while the gap inhibit must hold"
 
+        # Both held ticks met an armed side, so each was blocked by the inhibit
+        blocked = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
+        self.say(f"{blocked} sides blocked while the inhibit held")
+        assert blocked == 2, f"BLOCKED is {blocked}, expected 2"
+
         # Once the inhibit must have ended, the still armed side fires
         await self.wait_gap_inhibit()
         items = await self.frame([u.quote("L", P + 220, P + 320)], lanes=(0, 1))
