@@ -14,6 +14,8 @@ LANE_QUEUE_RECORDS = 64
 ETHERTYPE_IPV4 = 0x0800
 ETHERTYPE_VLAN = 0x8100
 PROTO_UDP = 17
+MAX_IP_HEADER = 60
+UDP_HEADER = 8
 EARLY_KILLS = ("KILL_MAXLEN", "KILL_OVERFLOW", "KILL_TIMEOUT")
 
 
@@ -88,7 +90,8 @@ class FrameCheck:
         faults = []
 
         def fault(offset, rank, reason):
-            faults.append((offset // BEAT_BYTES, rank, reason))
+            if offset < size:
+                faults.append((offset // BEAT_BYTES, rank, reason))
 
         # Expire the timer in the pause, after every check of the beat before it
         last_beat = (size - 1) // BEAT_BYTES
@@ -97,12 +100,14 @@ class FrameCheck:
         if stalled:
             fault(min(stalled) * BEAT_BYTES, 10, "KILL_TIMEOUT")
 
+        # Read the headers as zeros past the end, where fault() makes no check
+        header = frame.ljust(ETH_HEADER + VLAN_TAG + MAX_IP_HEADER + UDP_HEADER, b"\x00")
         if not self.filter.enable:
             fault(0, 1, "DROP_FILTER")
-        ethertype = struct.unpack(">H", frame[12:14])[0]
+        ethertype = struct.unpack(">H", header[12:14])[0]
         l2 = ETH_HEADER
         if ethertype == ETHERTYPE_VLAN:
-            tci, ethertype = struct.unpack(">HH", frame[14:18])
+            tci, ethertype = struct.unpack(">HH", header[14:18])
             l2 += VLAN_TAG
             if (tci & 0xFFF) != self.filter.vlan_id:
                 fault(15, 1, "DROP_FILTER")
@@ -110,18 +115,14 @@ class FrameCheck:
             fault(13, 1, "DROP_FILTER")
         if ethertype != ETHERTYPE_IPV4:
             fault(l2 - 1, 2, "DROP_TYPE")
-        if size < l2 + 28:
-            return self._early(faults) or self._drop("KILL_TRUNC")
 
         # The header may carry options, 20 to 60 bytes in all
-        version_ihl = frame[l2]
+        version_ihl = header[l2]
         header_bytes = 4 * (version_ihl & 0x0F)
         if version_ihl >> 4 != 4 or header_bytes < 20:
             fault(l2, 3, "DROP_IP_HEADER")
             header_bytes = 20
-        if size < l2 + header_bytes + 8:
-            return self._early(faults) or self._drop("KILL_TRUNC")
-        ip = frame[l2:l2 + header_bytes]
+        ip = header[l2:l2 + header_bytes]
         _, _, total_length, _, frag, _, proto, _ = struct.unpack(">BBHHHBBH", ip[:12])
         if ones_complement_sum(ip) != 0xFFFF:
             fault(l2 + header_bytes - 1, 3, "DROP_IP_HEADER")
@@ -130,16 +131,21 @@ class FrameCheck:
         if frag & 0x3FFF:
             fault(l2 + 7, 5, "DROP_FILTER")
         udp = l2 + header_bytes
-        _, dst_port, udp_length, udp_checksum = struct.unpack(">HHHH", frame[udp:udp + 8])
+        _, dst_port, udp_length, udp_checksum = struct.unpack(">HHHH", header[udp:udp + UDP_HEADER])
         if dst_port != self.filter.udp_port:
             fault(udp + 3, 5, "DROP_FILTER")
-        payload_length = udp_length - 8
-        if udp_length < 8 or payload_length % RECORD_BYTES or total_length != header_bytes + udp_length:
+        payload_length = udp_length - UDP_HEADER
+        if udp_length < UDP_HEADER or payload_length % RECORD_BYTES or total_length != header_bytes + udp_length:
             fault(udp + 5, 6, "KILL_LENGTH")
         elif payload_length == 0:
             fault(udp + 5, 7, "DROP_EMPTY")
         if size > self.filter.max_frame_bytes:
             fault(self.filter.max_frame_bytes, 8, "KILL_MAXLEN")
+
+        # Truncate a frame without its whole UDP header on the last beat, after every other check of that beat
+        if size < udp + UDP_HEADER:
+            fault(size - 1, 11, "KILL_TRUNC")
+            return self._early(faults)
         if faults and min(faults)[2] not in EARLY_KILLS:
             return self._early(faults)
 
@@ -175,7 +181,7 @@ class FrameCheck:
         return FrameOutcome("commit", "COMMIT", records, count, {})
 
     def _early(self, faults, records=(), arrived=()):
-        """Outcome of the first fault found before the last beat, or None without one."""
+        """Outcome of the first fault found, or None without one."""
         if not faults:
             return None
         beat, _, reason = min(faults)

@@ -4,14 +4,17 @@ import random
 import sys
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
-from model import BasketConfig, InavModel  # noqa: E402
+from model import BasketConfig, FrameCheck, InavModel  # noqa: E402
 from scenario import Universe  # noqa: E402
 from steps import P, pair  # noqa: E402
-from wire import FrameFaults  # noqa: E402
+from wire import VLAN_BYTES, FrameFaults  # noqa: E402
 
+OPTION_BYTES = 40
 INCREMENTAL = ("nav_bid", "nav_ask", "coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask",
                "etf_raw_bid", "etf_raw_ask")
 
@@ -216,3 +219,64 @@ def test_maxlen_stops_queueing_on_its_beat():
     length = u.frame(0, records[:2], FrameFaults(udp_length=8 + 32 * 2 + 4))
     dropped = model.frame(0, length.data)
     assert (dropped.verdict, dropped.number, dropped.outcome.events.get("KILL_LENGTH")) == ("drop", None, 1)
+
+
+# Frames that end inside the headers
+def cut_reason(vlan, cut, **faults):
+    """Reason of a one-record frame with a 60-byte IPv4 header cut after its first bytes, untagged offsets."""
+    u = Universe(seed=12)
+    u.instrument("L")
+    shift = 0 if vlan is None else VLAN_BYTES
+    shape = FrameFaults(ip_options=OPTION_BYTES, cut=cut + shift, **faults)
+    wire = u.frame(0, [u.quote("L", P, P + 100)], shape, vlan=vlan)
+    outcome = FrameCheck(u.filters[0]).classify(wire.data, wire.mac_error)
+    assert (outcome.verdict, outcome.pushed) == ("drop", 0)
+    assert outcome.events == {"FRAME": 1, outcome.reason: 1}
+    return outcome.reason
+
+
+UDP_AT = 14 + 60
+
+
+@pytest.mark.parametrize("vlan", [None, 0])
+def test_cut_frame_wrong_protocol(vlan):
+    # IPv4 byte 9 arrives on beat 1, long before the cut
+    assert cut_reason(vlan, 64, ip_protocol=6) == "DROP_TYPE"
+    assert cut_reason(vlan, UDP_AT + 7, ip_protocol=6) == "DROP_TYPE"
+    assert cut_reason(vlan, UDP_AT, ip_protocol=6, ip_checksum=True) == "DROP_TYPE"
+
+
+@pytest.mark.parametrize("vlan", [None, 0])
+def test_cut_frame_wrong_port(vlan):
+    # UDP byte 3 is on the last beat, or on the beat before it
+    assert cut_reason(vlan, UDP_AT + 4, udp_port=7) == "DROP_FILTER"
+    assert cut_reason(vlan, UDP_AT + 7, udp_port=7) == "DROP_FILTER"
+    assert cut_reason(vlan, UDP_AT + 3, udp_port=7) == "KILL_TRUNC"
+
+
+@pytest.mark.parametrize("vlan", [None, 0])
+def test_cut_frame_bad_length_on_last_beat(vlan):
+    # UDP byte 5 is the last byte, on the beat that finds the truncation
+    assert cut_reason(vlan, UDP_AT + 6, udp_length=8 + 32 + 4) == "KILL_LENGTH"
+    assert cut_reason(vlan, UDP_AT + 6, ip_length=60 + 8 + 32 + 32) == "KILL_LENGTH"
+    assert cut_reason(vlan, UDP_AT + 6, udp_length=8, ip_length=60 + 8) == "DROP_EMPTY"
+    assert cut_reason(vlan, UDP_AT + 5, udp_length=8 + 32 + 4) == "KILL_TRUNC"
+
+
+@pytest.mark.parametrize("vlan", [None, 0])
+def test_cut_frame_bad_ip_checksum(vlan):
+    # The checksum is checked only once the last byte of the IPv4 header has arrived
+    assert cut_reason(vlan, UDP_AT, ip_checksum=True) == "DROP_IP_HEADER"
+    assert cut_reason(vlan, UDP_AT + 7, ip_checksum=True) == "DROP_IP_HEADER"
+    assert cut_reason(vlan, UDP_AT - 1, ip_checksum=True) == "KILL_TRUNC"
+
+
+@pytest.mark.parametrize("vlan", [None, 0])
+def test_cut_frame_at_udp_byte_8(vlan):
+    # Cut after UDP byte 7 and after UDP byte 8
+    for cut in (UDP_AT + 8, UDP_AT + 9):
+        assert cut_reason(vlan, cut) == "KILL_TRUNC"
+        assert cut_reason(vlan, cut, udp_port=7) == "DROP_FILTER"
+        assert cut_reason(vlan, cut, udp_length=8 + 32 + 4) == "KILL_LENGTH"
+        assert cut_reason(vlan, cut, ip_checksum=True) == "DROP_IP_HEADER"
+    assert cut_reason(vlan, 64) == "KILL_TRUNC"

@@ -3,7 +3,7 @@
 import zlib
 from dataclasses import dataclass, field
 
-from scapy.layers.inet import IP, UDP
+from scapy.layers.inet import IP, IPOption, UDP
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.packet import Raw
 
@@ -26,6 +26,9 @@ class FrameFaults:
     extra: int = 0                     # bytes appended after the datagram
     ethertype: int | None = None
     udp_port: int | None = None
+    ip_protocol: int | None = None
+    ip_options: int = 0                # option bytes in the IPv4 header, a multiple of 4
+    cut: int | None = None             # keep only the first bytes, with no FCS after them
 
 
 @dataclass
@@ -56,12 +59,17 @@ def build(records, udp_port, vlan=None, faults=None, ip_id=0, udp_checksum=True)
     if faults.ethertype is not None:
         layers.lastlayer().type = faults.ethertype
     port = udp_port if faults.udp_port is None else faults.udp_port
-    packet = layers / IP(src="10.1.0.1", dst="239.1.1.1", id=ip_id, ttl=8) / UDP(sport=SOURCE_PORT, dport=port)
+    ip = IP(src="10.1.0.1", dst="239.1.1.1", id=ip_id, ttl=8)
+    if faults.ip_options:
+        ip.options = [IPOption(b"\x01" * faults.ip_options)]
+    packet = layers / ip / UDP(sport=SOURCE_PORT, dport=port)
     packet = packet / Raw(payload)
     if faults.udp_length is not None:
         packet[UDP].len = faults.udp_length
     if faults.ip_length is not None:
         packet[IP].len = faults.ip_length
+    if faults.ip_protocol is not None:
+        packet[IP].proto = faults.ip_protocol
     if not udp_checksum:
         packet[UDP].chksum = 0
     raw = bytearray(bytes(packet))
@@ -71,20 +79,20 @@ def build(records, udp_port, vlan=None, faults=None, ip_id=0, udp_checksum=True)
     if faults.ip_checksum:
         raw[ip_offset + 10] ^= 0x01
     if faults.udp_checksum:
-        udp_offset = ip_offset + 20
+        udp_offset = ip_offset + 20 + faults.ip_options
         checksum = int.from_bytes(raw[udp_offset + 6:udp_offset + 8], "big")
         raw[udp_offset + 6:udp_offset + 8] = ((checksum ^ 0x0100) or 0x0100).to_bytes(2, "big")
     raw += bytes(faults.extra)
     if faults.truncate:
         raw = raw[:-faults.truncate]
 
-    frame = bytearray(raw + fcs_of(bytes(raw)))
+    frame = bytearray(raw[:faults.cut] if faults.cut is not None else raw + fcs_of(bytes(raw)))
     if faults.fcs:
         frame[-1] ^= 0xFF
     if faults.corrupt_byte is not None:
         frame[faults.corrupt_byte] ^= 0x5A
     frame = bytes(frame)
-    header = HEADER_BYTES + (VLAN_BYTES if vlan is not None else 0)
+    header = HEADER_BYTES + (VLAN_BYTES if vlan is not None else 0) + faults.ip_options
     return WireFrame(frame, not fcs_good(frame), list(records), header)
 
 
