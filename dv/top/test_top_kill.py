@@ -12,7 +12,7 @@ from model.records import RECORD_BYTES
 from regs import COUNTERS, IRQ_FRAME_KILL, counter_address
 from scenario import Universe, SLICES
 from steps import P, Steps, pair
-from wire import HEADER_BYTES, FrameFaults
+from wire import HEADER_BYTES, VLAN_BYTES, FrameFaults
 
 BEAT_BYTES = 16
 FCS_BYTES = 4
@@ -432,6 +432,76 @@ class TimeoutKillCopyBTest(TimeoutKillCopyATest):
 
     venue = 1
     killed_copy = 1
+
+
+@pyuvm.test()
+class EarlyEndTest(KillTest):
+    """Frames of 64 bytes or more with a 60-byte IPv4 header end before UDP byte 8, and each counts the reason that
+    its beats show first."""
+
+    option_bytes = 40
+    udp_at = HEADER_BYTES - 8 + option_bytes
+
+    def shapes(self):
+        """Label, VLAN, cut and faults of each frame, with the cut given for an untagged frame."""
+        udp = self.udp_at
+        return [
+            ("wrong protocol", None, 70, dict(ip_protocol=6)),
+            ("wrong protocol and checksum", 0, udp, dict(ip_protocol=6, ip_checksum=True)),
+            ("wrong checksum", None, udp, dict(ip_checksum=True)),
+            ("wrong checksum, header cut", None, udp - 1, dict(ip_checksum=True)),
+            ("wrong port", None, udp + 4, dict(udp_port=7)),
+            ("wrong port", 0, udp + 7, dict(udp_port=7)),
+            ("wrong UDP length", None, udp + 6, dict(udp_length=8 + 32 + 4)),
+            ("wrong IPv4 length", 0, udp + 6, dict(ip_length=60 + 8 + 32 + 32)),
+            ("no records", None, udp + 6, dict(udp_length=8, ip_length=60 + 8)),
+            ("good header", None, 64, {}),
+            ("good header", None, udp + 7, {}),
+            ("good header", None, udp + 8, {}),
+            ("wrong port", None, udp + 8, dict(udp_port=7)),
+        ]
+
+    async def parse_counts(self, lane):
+        host = self.env.host
+        return {name: await host.read(counter_address("parse", lane, name)) for name in COUNTERS["parse"][3]}
+
+    async def scenario(self):
+        await self.open_venue()
+        u = self.universe
+        lane = self.killed_lane
+        records = [u.quote("L", P + 100, P + 200)]
+        messages = len(self.env.board.messages)
+        before = {twin: await self.track_counts(twin) for twin in self.venue_lanes}
+
+        # Send each cut frame alone and compare the parser counters that moved with the model
+        wrong = []
+        for label, vlan, cut, faults in self.shapes():
+            shift = 0 if vlan is None else VLAN_BYTES
+            shape = FrameFaults(ip_options=self.option_bytes, cut=cut + shift, **faults)
+            wire = u.frame(lane, records, shape, vlan=vlan)
+            counts = await self.parse_counts(lane)
+            item = self.item(lane, wire)
+            await self.send([item])
+            await ClockCycles(self.dut.clk, 100)
+            after = await self.parse_counts(lane)
+            moved = {name: after[name] - counts[name] for name in after if after[name] != counts[name]}
+            want = dict(item.frame.outcome.events)
+            tagged = "tagged" if vlan is not None else "untagged"
+            self.say(f"{label}, {tagged}, {len(wire.data)} bytes, tuser {int(wire.mac_error)}: "
+                     f"counters moved by {moved}, model {want}")
+            if moved != want:
+                wrong.append(f"{label} ({tagged}, {len(wire.data)} bytes): moved {moved}, expected {want}")
+        assert not wrong, f"{len(wrong)} of {len(self.shapes())} cut frames counted wrong, first: {wrong[0]}"
+        assert len(self.env.board.messages) == messages, "a cut frame sent a message"
+        await self.expect_tracked(lane, before[lane])
+
+        # Check that the lane still takes whole frames, ahead of its twin
+        items = await self.frame(records, lanes=(self.killed_lane,))
+        items += await self.frame(records, lanes=(self.twin_lane,))
+        await self.expect_twin_wins(items)
+        await self.expect_tracked(self.killed_lane, before[self.killed_lane], APPLIED=1)
+        await self.expect_tracked(self.twin_lane, before[self.twin_lane], DUPLICATE=1)
+        await self.after_traffic()
 
 
 class MergeTest(TopTest, Steps):
