@@ -51,10 +51,6 @@ Missed targets and checks not run
   with 160 events in one burst: nine gaps on venue 1 within 1,600 cycles, two frames killed on lane 2). The random
   tests therefore keep a burst to 100 or 120 events, and each probe first checks that no frame was killed for
   overflow.
-- The reference model's frame checks (``dv/model/parser.py``) give the truncation reason to a frame of 64 bytes or
-  more that ends before byte 8 of the UDP header, even where the specification gives an earlier reason (a wrong
-  protocol or port, or a bad length on the last beat). This changes predicted counters only, never a verdict, and no
-  bench sends such frames.
 
 Cover points not hit
 --------------------
