@@ -35,3 +35,6 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Repair hold to a margin, because detailed routing can leave a short path under a macro's hold time after the last
 # repair (registers placed right beside the scrubber's list tiles)
 export HOLD_SLACK_MARGIN = 25
+
+# Report the worst path from an input port to an output port at each corner, on the final timing
+export POST_FINAL_REPORT_TCL = $(SNG_ROOT)/syn/port_paths.tcl
