@@ -93,6 +93,21 @@ flow's final metrics and the router's DRC count, and counts the nets of the fina
 and no routed wire. It also prints the pins over the slew and capacitance limits, which the pass criteria above do not
 include. The layout takes three cores (``PNR_CORES``).
 
+A path from an input port through logic to an output port has only the third of the period that the two port delays
+leave, so the summary also prints the worst such path at each corner, with its setup slack, its start and its end, or
+``none`` where the unit has no such path::
+
+   pnr summary:   port to port at WC: slack 798.6 ps from rst_n to s_axis_tready
+   pnr summary:   port to port at BC: slack 918.4 ps from rst_n to s_axis_tready
+
+The flow finds these paths at the end of its final report, on the extracted parasitics, with ``syn/port_paths.tcl``
+(``POST_FINAL_REPORT_TCL``). It writes one line per corner to ``reports/asap7/UNIT/base/port_paths.txt`` in the
+unit's layout folder, and the summary fails if that report is missing, lacks a corner or cannot be read. The path has
+no pass criterion of its own, because its slack already counts toward the worst setup slack. Hold is not listed,
+because the minimum input delay of 40 ps already covers the hold that an output needs (20 ps of uncertainty and
+20 ps at the receiver). Synthesis lists the same paths in its estimate of the layout in ``synth.log``, as paths
+whose start and end are both ports, so you can find them there before a layout.
+
 .. list-table::
    :header-rows: 1
 

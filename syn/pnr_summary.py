@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 CONNECTION = re.compile(r"\(\s*(\S+)\s+(\S+)\s*\)")
+CORNERS = ("WC", "BC")
 
 
 def fail(message):
@@ -51,13 +52,36 @@ def unrouted_nets(def_path):
     return total, unrouted
 
 
+def port_paths(path):
+    """Read the worst path from an input port to an output port at each corner, or None where there is none."""
+    if not path.is_file():
+        fail(f"missing report {path}")
+    paths = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[1] == "none":
+            paths[words[0]] = None
+            continue
+        try:
+            if len(words) != 4:
+                raise ValueError
+            paths[words[0]] = (float(words[1]), words[2], words[3])
+        except ValueError:
+            fail(f"cannot read {path}: {line!r}")
+    missing = [corner for corner in CORNERS if corner not in paths]
+    if missing:
+        fail(f"{path} has no line for {', '.join(missing)}")
+    return paths
+
+
 def main():
     if len(sys.argv) != 2:
         fail("usage: pnr_summary.py WORK_FOLDER")
     work = Path(sys.argv[1])
     logs = list(work.glob("logs/asap7/*/base"))
     results = list(work.glob("results/asap7/*/base"))
-    if len(logs) != 1 or len(results) != 1:
+    reports = list(work.glob("reports/asap7/*/base"))
+    if len(logs) != 1 or len(results) != 1 or len(reports) != 1:
         fail(f"no single flow run under {work}")
 
     # Read the final timing and the router's own count
@@ -75,11 +99,18 @@ def main():
     slew = int(field(final, "finish__timing__drv__max_slew", final_path))
     cap = int(field(final, "finish__timing__drv__max_cap", final_path))
     nets, unrouted = unrouted_nets(results[0] / "6_final.def")
+    ports = port_paths(reports[0] / "port_paths.txt")
 
     print(f"pnr summary: {work.name}")
     print(f"pnr summary:   worst setup slack {setup:.1f} ps, worst hold slack {hold:.1f} ps (WC and BC)")
     print(f"pnr summary:   {cells} standard cells, {macros} macros, {area:.0f} um2 in a core of {core:.0f} um2")
     print(f"pnr summary:   {nets} nets, {len(unrouted)} unrouted, {drc} router DRC violations")
+    for corner in CORNERS:
+        if ports[corner] is None:
+            print(f"pnr summary:   port to port at {corner}: none")
+        else:
+            slack, start, end = ports[corner]
+            print(f"pnr summary:   port to port at {corner}: slack {slack:.1f} ps from {start} to {end}")
     print(f"pnr summary:   {slew} pins over the slew limit, {cap} over the capacitance limit (reported, not judged)")
 
     problems = []
