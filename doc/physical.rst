@@ -105,8 +105,9 @@ The flow finds these paths at the end of its final report, on the extracted para
 unit's layout folder, and the summary fails if that report is missing, lacks a corner or cannot be read. The path has
 no pass criterion of its own, because its slack already counts toward the worst setup slack. Hold is not listed,
 because the minimum input delay of 40 ps already covers the hold that an output needs (20 ps of uncertainty and
-20 ps at the receiver). Synthesis lists the same paths in its estimate of the layout in ``synth.log``, as paths
-whose start and end are both ports, so you can find them there before a layout.
+20 ps at the receiver). The estimate of the layout in a unit's ``synth.log`` lists the latest of these paths too, as
+paths whose start and end are both ports, so you can find them before a layout. Its slack there is far lower for a
+path from ``rst_n`` (101.1 ps in the register block, 856.3 ps in its layout).
 
 .. list-table::
    :header-rows: 1
