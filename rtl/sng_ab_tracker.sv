@@ -145,8 +145,6 @@ module sng_ab_tracker
         .tag_close       (track.close[v*LPV+:LPV]),
         .tag_close_frame (track.close_frame[v*LPV+:LPV]),
         .take            (track.take[v]),
-        .take_lane       (track.take_lane[v]),
-        .take_frame      (track.take_frame[v]),
         .note_valid      (note_valid[v]),
         .note_ready      (note_ready[v]),
         .note            (note[v]),

@@ -72,6 +72,9 @@ module sng_frame_ctl
   logic        [        SLOTS-1:0][            EPOCH_W-1:0] slot_wait_q;
   logic        [        SLOTS-1:0]                          release_q;
   logic        [        SLOTS-1:0]                          slot_free;
+  logic        [        SLOTS-1:0]                          take_pending;
+  logic        [       VENUES-1:0]                          take_judged;
+  logic        [       VENUES-1:0]                          take_kill;
   logic                                                     turn_q;
   logic        [       SLOT_W-1:0]                          lowest_free;
   logic        [       SLOT_W-1:0]                          highest_free;
@@ -147,12 +150,32 @@ module sng_frame_ctl
     end
   end
 
-  // Offer free slots: two when possible, a lone one to each venue in turn
+  // Find the verdict of each reported take, sent with it or arriving now
+  always_comb begin
+    take_pending = '0;
+    for (int v = 0; v < VENUES; v++) begin
+      take_judged[v] = track.take[v].verdict;
+      take_kill[v]   = track.take[v].kill;
+      for (int y = 0; y < LANES; y++) begin
+        if (verdict_valid[y] && track.take[v].lane == LANE_W'(y) &&
+            verdict_data[y].frame == track.take[v].frame) begin
+          take_judged[v] = 1'b1;
+          take_kill[v]   = verdict_data[y].kill;
+        end
+      end
+      if (track.take[v].valid) begin
+        take_pending[track.take[v].slot] = 1'b1;
+      end
+    end
+  end
+
+  // Offer free slots: two when possible, a lone one to each venue in turn. A slot whose take report is pending
+  // still reads free, so it is kept out of the offers.
   always_comb begin
     lowest_free  = '0;
     highest_free = '0;
     for (int k = SLOTS - 1; k >= 0; k--) begin
-      slot_free[k] = slot_q[k] == SLOT_FREE;
+      slot_free[k] = slot_q[k] == SLOT_FREE && !take_pending[k];
       if (slot_free[k]) begin
         lowest_free = SLOT_W'(k);
       end
@@ -188,18 +211,15 @@ module sng_frame_ctl
         found = 1'b0;
         kill  = 1'b0;
 
-        // Take for a new frame, with a verdict of the same cycle
+        // Take for a new frame, with a verdict of the take cycle or of this one
         for (int v = 0; v < VENUES; v++) begin
-          if (track.take[v] && ctl_state.offer_valid[v] && ctl_state.offer_slot[v] == SLOT_W'(k)) begin
+          if (track.take[v].valid && track.take[v].slot == SLOT_W'(k)) begin
             slot_q[k] <= SLOT_SPEC;
-            slot_lane_q[k] <= track.take_lane[v];
-            slot_frame_q[k] <= track.take_frame[v];
-            for (int y = 0; y < LANES; y++) begin
-              if (verdict_valid[y] && track.take_lane[v] == LANE_W'(y) &&
-                  verdict_data[y].frame == track.take_frame[v]) begin
-                found = 1'b1;
-                kill  = verdict_data[y].kill;
-              end
+            slot_lane_q[k] <= track.take[v].lane;
+            slot_frame_q[k] <= track.take[v].frame;
+            if (take_judged[v]) begin
+              found = 1'b1;
+              kill  = take_kill[v];
             end
           end
         end

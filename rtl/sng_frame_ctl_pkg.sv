@@ -13,18 +13,26 @@ package sng_frame_ctl_pkg;
   localparam int unsigned SLICE_QUEUE_DEPTH = 4;
   localparam int unsigned HOLD_W = 16;
 
+  // Slot taken by a venue, reported the cycle after the take with any verdict of that cycle
+  typedef struct packed {
+    logic               valid;
+    logic [LANE_W-1:0]  lane;
+    logic [FRAME_W-1:0] frame;
+    logic [SLOT_W-1:0]  slot;
+    logic               verdict;
+    logic               kill;
+  } slot_take_t;
+
   // Sequencer events towards the frame controller
   typedef struct packed {
-    logic [LANES-1:0]               open;
-    logic [LANES-1:0][FRAME_W-1:0]  open_frame;
-    logic [LANES-1:0]               open_verdict;
-    logic [LANES-1:0]               open_kill;
-    logic [LANES-1:0]               close;
-    logic [LANES-1:0][FRAME_W-1:0]  close_frame;
-    logic [VENUES-1:0]              take;
-    logic [VENUES-1:0][LANE_W-1:0]  take_lane;
-    logic [VENUES-1:0][FRAME_W-1:0] take_frame;
-    logic                           gap;
+    logic [LANES-1:0]              open;
+    logic [LANES-1:0][FRAME_W-1:0] open_frame;
+    logic [LANES-1:0]              open_verdict;
+    logic [LANES-1:0]              open_kill;
+    logic [LANES-1:0]              close;
+    logic [LANES-1:0][FRAME_W-1:0] close_frame;
+    slot_take_t [VENUES-1:0]       take;
+    logic                          gap;
   } track_to_ctl_t;
 
   // Frame controller state seen by the sequencer

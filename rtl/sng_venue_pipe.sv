@@ -28,24 +28,22 @@ module sng_venue_pipe
     output logic       [SLICE_W-1:0] fwd_slice,
 
     // Frame controller
-    input  logic      [        EPOCH_W-1:0]                     epoch,
-    input  logic      [LANES_PER_VENUE-1:0][    TAG_FRAMES-1:0] tag_busy,
-    input  logic                                                offer_valid,
-    input  logic      [         SLOT_W-1:0]                     offer_slot,
-    output logic      [LANES_PER_VENUE-1:0]                     tag_open,
-    output logic      [LANES_PER_VENUE-1:0][       FRAME_W-1:0] tag_open_frame,
-    output logic      [LANES_PER_VENUE-1:0]                     tag_open_verdict,
-    output logic      [LANES_PER_VENUE-1:0]                     tag_open_kill,
-    output logic      [LANES_PER_VENUE-1:0]                     tag_close,
-    output logic      [LANES_PER_VENUE-1:0][       FRAME_W-1:0] tag_close_frame,
-    output logic                                                take,
-    output logic      [         LANE_W-1:0]                     take_lane,
-    output logic      [        FRAME_W-1:0]                     take_frame,
-    output logic                                                note_valid,
-    input  logic                                                note_ready,
-    output gap_note_t                                           note,
-    output logic      [         EPOCHS-1:0]                     busy,
-    output logic      [LANES_PER_VENUE-1:0][EV_TRACK_COUNT-1:0] lane_events,
+    input  logic       [        EPOCH_W-1:0]                     epoch,
+    input  logic       [LANES_PER_VENUE-1:0][    TAG_FRAMES-1:0] tag_busy,
+    input  logic                                                 offer_valid,
+    input  logic       [         SLOT_W-1:0]                     offer_slot,
+    output logic       [LANES_PER_VENUE-1:0]                     tag_open,
+    output logic       [LANES_PER_VENUE-1:0][       FRAME_W-1:0] tag_open_frame,
+    output logic       [LANES_PER_VENUE-1:0]                     tag_open_verdict,
+    output logic       [LANES_PER_VENUE-1:0]                     tag_open_kill,
+    output logic       [LANES_PER_VENUE-1:0]                     tag_close,
+    output logic       [LANES_PER_VENUE-1:0][       FRAME_W-1:0] tag_close_frame,
+    output slot_take_t                                           take,
+    output logic                                                 note_valid,
+    input  logic                                                 note_ready,
+    output gap_note_t                                            note,
+    output logic       [         EPOCHS-1:0]                     busy,
+    output logic       [LANES_PER_VENUE-1:0][EV_TRACK_COUNT-1:0] lane_events,
 
     // Channel table
     input  logic        [CHAN_W-1:0] host_channel,
@@ -109,6 +107,7 @@ module sng_venue_pipe
   logic        [LANE_W-1:0]                    rec_lane;
   logic                                        accept;
   logic                                        forward;
+  logic                                        taking;
   slice_rec_t                                  fwd_d;
 
   function automatic logic [LANE_W-1:0] lane_id(input int unsigned index);
@@ -192,9 +191,7 @@ module sng_venue_pipe
   assign rec_lane = lane_id(32'(sel));
   assign accept = |grant && action[sel] == ACT_ACCEPT;
   assign forward = accept && forwards[sel];
-  assign take = forward && !known[sel] && new_slot[sel];
-  assign take_lane = rec_lane;
-  assign take_frame = rec.frame;
+  assign taking = forward && !known[sel] && new_slot[sel];
 
   // Next channel state: the granted record, then verdicts, then a host write
   always_comb begin
@@ -320,7 +317,7 @@ module sng_venue_pipe
           tag_open_kill[x] <= killed[x] || (same_cycle_verdict[x] && verdict[x].kill);
         end
 
-        if (grant[x] && take) begin
+        if (grant[x] && taking) begin
           slot_valid_q[x] <= 1'b1;
           slot_frame_q[x] <= head[x].frame;
           slot_id_q[x] <= offer_slot;
@@ -341,6 +338,23 @@ module sng_venue_pipe
 
       if (eligible[0] && eligible[1]) begin
         turn_q <= !turn_q;
+      end
+    end
+  end
+
+  // Report the take a cycle late to keep the lane heads off the frame controller link. The frame controller keeps
+  // the slot out of its offers while the report is pending.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take <= '0;
+    end else begin
+      take.valid <= taking;
+      if (taking) begin
+        take.lane <= rec_lane;
+        take.frame <= rec.frame;
+        take.slot <= offer_slot;
+        take.verdict <= same_cycle_verdict[sel];
+        take.kill <= verdict[sel].kill;
       end
     end
   end
