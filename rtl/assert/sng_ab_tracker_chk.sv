@@ -247,7 +247,7 @@ bind sng_venue_pipe sng_ab_tracker_chk #(
     .fwd_valid    (fwd_valid),
     .fwd_ready    (fwd_ready),
     .fwd          (fwd),
-    .take         (take),
+    .take         (taking),
     .offer_valid  (offer_valid),
     .chan_q       (chan_q),
     .known_q      (known_q),

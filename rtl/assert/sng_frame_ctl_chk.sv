@@ -21,18 +21,64 @@ module sng_frame_ctl_chk
     input logic          [   TAGS-1:0] tag_busy
 );
 
-  logic [TAGS-1:0] sent_q;
-  logic [TAGS-1:0] trig_seen_q;
+  logic [  TAGS-1:0]             sent_q;
+  logic [  TAGS-1:0]             trig_seen_q;
 
-  // Slots are taken only when free, and never twice in one cycle
-  for (genvar v = 0; v < VENUES; v++) begin : g_take
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !track.take[v] || (ctl_state.offer_valid[v] && slot_q[ctl_state.offer_slot[v]] == SLOT_FREE))
-    else $error("venue %0d took a slot that is not free", v);
+  // Hold the offers of the cycle before, and the slots that a reported take owns until their release
+  logic [VENUES-1:0]             offer_valid_q;
+  logic [VENUES-1:0][SLOT_W-1:0] offer_slot_q;
+  logic [ SLOTS-1:0]             owned_q;
+  logic [ SLOTS-1:0]             pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_q <= '0;
+      offer_slot_q <= '0;
+      owned_q <= '0;
+    end else begin
+      offer_valid_q <= ctl_state.offer_valid;
+      offer_slot_q <= ctl_state.offer_slot;
+      owned_q <= owned_q & ~release_q;
+      for (int v = 0; v < VENUES; v++) begin
+        if (track.take[v].valid) begin
+          owned_q[track.take[v].slot] <= 1'b1;
+        end
+      end
+    end
   end
 
+  always_comb begin
+    pending = '0;
+    for (int v = 0; v < VENUES; v++) begin
+      if (track.take[v].valid) begin
+        pending[track.take[v].slot] = 1'b1;
+      end
+    end
+  end
+
+  // A take names the slot offered to its venue in the take cycle, which is still free and has no owner
+  for (genvar v = 0; v < VENUES; v++) begin : g_take
+    a_take_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !track.take[v].valid || (offer_valid_q[v] && offer_slot_q[v] == track.take[v].slot))
+    else $error("venue %0d took slot %0d that it was not offered", v, track.take[v].slot);
+
+    a_take_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !track.take[v].valid || (slot_q[track.take[v].slot] == SLOT_FREE && !owned_q[track.take[v].slot]))
+    else $error("venue %0d took slot %0d that is not free", v, track.take[v].slot);
+
+    // A slot whose take is still being reported is not offered again
+    a_offer_not_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !ctl_state.offer_valid[v] || !pending[ctl_state.offer_slot[v]])
+    else
+      $error("slot %0d offered to venue %0d while its take is pending", ctl_state.offer_slot[v], v);
+  end
+
+  a_take_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(track.take[0] && track.take[1]) || ctl_state.offer_slot[0] != ctl_state.offer_slot[1])
+    !(track.take[0].valid && track.take[1].valid) || track.take[0].slot != track.take[1].slot)
   else $error("one slot taken by both venues");
 
   // Track the slots that were free a cycle ago
@@ -55,6 +101,11 @@ module sng_frame_ctl_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_q[k] != SLOT_FREE || was_free_q[k] || slot_release[k])
     else $error("slot %0d became free without a release", k);
+
+    // An owned slot reads free only in its release cycle, so it never has two owners
+    a_slot_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) !owned_q[k] || slot_q[k] != SLOT_FREE || release_q[k])
+    else $error("slot %0d free while its frame still owns it", k);
   end
 
 `ifndef FORMAL

@@ -3,11 +3,16 @@
 module sng_frame_ctl_cov
   import sng_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input slot_state_e [SLOTS-1:0] slot_state,
-    input logic                    window_full,
-    input logic                    gap_sweep
+    input logic                     clk,
+    input logic                     rst_n,
+    input slot_state_e [ SLOTS-1:0] slot_state,
+    input logic                     window_full,
+    input logic                     gap_sweep,
+    input logic        [VENUES-1:0] take_valid,
+    input logic        [VENUES-1:0] take_verdict,
+    input logic        [VENUES-1:0] take_judged,
+    input logic        [ SLOTS-1:0] take_pending,
+    input logic        [ SLOTS-1:0] slot_free_now
 );
 
   slot_state_e [SLOTS-1:0] last_state_q;
@@ -61,6 +66,20 @@ module sng_frame_ctl_cov
   c_window_full :
   cover property (@(posedge clk) disable iff (!rst_n) window_full);
 
+  // Take reports with the verdict of the take cycle, with one arriving beside the report, and both venues at once
+  c_take_verdict_early :
+  cover property (@(posedge clk) disable iff (!rst_n) |(take_valid & take_verdict));
+
+  c_take_verdict_late :
+  cover property (@(posedge clk) disable iff (!rst_n) |(take_valid & ~take_verdict & take_judged));
+
+  c_take_both :
+  cover property (@(posedge clk) disable iff (!rst_n) &take_valid);
+
+  // A pending take holds back the last slot that reads free
+  c_take_last_free :
+  cover property (@(posedge clk) disable iff (!rst_n) take_pending != '0 && slot_free_now == '0);
+
   // Gap sweep started and finished
   c_gap_sweep_done :
   cover property (@(posedge clk) disable iff (!rst_n) gap_sweep ##1 !gap_sweep);
@@ -68,9 +87,14 @@ module sng_frame_ctl_cov
 endmodule
 
 bind sng_frame_ctl sng_frame_ctl_cov u_cov (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .slot_state (slot_q),
-    .window_full(window_full),
-    .gap_sweep  (sweep_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_state   (slot_q),
+    .window_full  (window_full),
+    .gap_sweep    (sweep_q),
+    .take_valid   ({track.take[1].valid, track.take[0].valid}),
+    .take_verdict ({track.take[1].verdict, track.take[0].verdict}),
+    .take_judged  (take_judged),
+    .take_pending (take_pending),
+    .slot_free_now(slot_free)
 );
