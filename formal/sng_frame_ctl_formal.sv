@@ -19,6 +19,10 @@ module sng_frame_ctl_formal
     input logic [PROOF_LANES-1:0]              close_go,
     input logic [PROOF_LANES-1:0]              verdict_go,
     input logic [PROOF_LANES-1:0]              verdict_kill,
+    input logic [     VENUES-1:0]              take_go,
+    input logic [     VENUES-1:0][FRAME_W-1:0] take_frame,
+    input logic [     VENUES-1:0]              take_verdict,
+    input logic [     VENUES-1:0]              take_kill,
     input logic [      ITEMS-1:0]              item_add,
     input logic [      ITEMS-1:0][ LANE_W-1:0] item_lane,
     input logic [      ITEMS-1:0]              item_retire,
@@ -95,6 +99,10 @@ module sng_frame_ctl_formal
   logic          [      TAG_W-1:0]                  trig_tag;
   logic          [     EPOCHS-1:0]                  busy;
 
+  // Slot offers of the cycle before, which the takes answer
+  logic          [     VENUES-1:0]                  offer_valid_q;
+  logic          [     VENUES-1:0][     SLOT_W-1:0] offer_slot_q;
+
   track_to_ctl_t                                    track;
   logic          [       TAGS-1:0]                  tag_busy;
   logic          [      TAG_W-1:0]                  msg_tag;
@@ -122,6 +130,37 @@ module sng_frame_ctl_formal
       track.open_kill[l] = open_known[l] && open_kill[l];
       track.close[l] = close_go[l];
       track.close_frame[l] = frame_q[l];
+    end
+
+    // Report each take with or without the verdict of its take cycle
+    for (int v = 0; v < VENUES; v++) begin
+      track.take[v].valid = take_go[v];
+      track.take[v].lane = '0;
+      track.take[v].frame = take_frame[v];
+      track.take[v].slot = offer_slot_q[v];
+      track.take[v].verdict = take_verdict[v];
+      track.take[v].kill = take_verdict[v] && take_kill[v];
+    end
+  end
+
+  // Take only the slot offered to the venue in the cycle before
+  always_comb begin
+    for (int v = 0; v < VENUES; v++) begin
+      if (started_q && rst_n) begin
+        assume (!take_go[v] || offer_valid_q[v]);
+      end else begin
+        assume (!take_go[v]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_q <= '0;
+      offer_slot_q  <= '0;
+    end else begin
+      offer_valid_q <= frames.slots.offer_valid;
+      offer_slot_q  <= frames.slots.offer_slot;
     end
   end
 
@@ -297,6 +336,8 @@ module sng_frame_ctl_formal
       cover (verdict_msg.valid && msg_ready);
       cover (open_go[0] && messaged_q[tag_of(0, open_frame[0])]);
       cover (verdict_go[0] && older_q[0] && verdict_kill[0]);
+      cover (take_go[0] && take_go[1]);
+      cover (ctl.slot_release != '0);
     end
   end
 

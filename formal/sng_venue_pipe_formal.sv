@@ -36,9 +36,7 @@ module sng_venue_pipe_formal
   logic        [    LPV-1:0]                     tag_open_kill;
   logic        [    LPV-1:0]                     tag_close;
   logic        [    LPV-1:0][       FRAME_W-1:0] tag_close_frame;
-  logic                                          take;
-  logic        [ LANE_W-1:0]                     take_lane;
-  logic        [FRAME_W-1:0]                     take_frame;
+  slot_take_t                                    take;
   logic                                          note_valid;
   gap_note_t                                     note;
   logic        [ EPOCHS-1:0]                     busy;
@@ -81,8 +79,6 @@ module sng_venue_pipe_formal
       .tag_close       (tag_close),
       .tag_close_frame (tag_close_frame),
       .take            (take),
-      .take_lane       (take_lane),
-      .take_frame      (take_frame),
       .note_valid      (note_valid),
       .note_ready      (note_ready),
       .note            (note),
@@ -155,6 +151,14 @@ module sng_venue_pipe_formal
     end
   end
 
+  // A take report names the slot, lane and frame stamped on the record forwarded in the take cycle
+  always_comb begin
+    if (started_q && rst_n && take.valid) begin
+      assert (fwd_valid && fwd.order.spec && fwd.order.slot == take.slot);
+      assert (fwd.order.tag == {take.lane, take.frame[TAG_FRAME_W-1:0]});
+    end
+  end
+
   // Reach a duplicate, a declared gap and a record applied again after its first copy was killed
   logic [LPV-1:0] killed_once_q;
 
@@ -173,6 +177,7 @@ module sng_venue_pipe_formal
   always_comb begin
     if (started_q && rst_n) begin
       cover (lane_events[0][EV_TRACK_DUPLICATE] || lane_events[1][EV_TRACK_DUPLICATE]);
+      cover (take.valid && take.verdict && take.kill);
       cover (lane_events[0][EV_TRACK_GAP] || lane_events[1][EV_TRACK_GAP]);
       cover (killed_once_q[0] && lane_events[1][EV_TRACK_APPLIED] && u_pipe.chan_q[0].committed != '0);
     end
