@@ -13,10 +13,15 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The A/B tracker misses setup in layout by 1.5 ps at the slow corner (``make pnr-unit``, final RTL), on the port to
-  port path from ``lane_in_data[665]`` through the sequencer to the frame controller link (``frames.frames[22]``).
-  Its best figure is 23.1 ps of slack, in a layout without the hold margin of 25 ps that the scrubber's list tiles
-  need. Every other unit passes its layout and equivalence check, so the release sign-off is not met.
+- The A/B tracker missed setup in layout by 1.5 ps at the slow corner (``make pnr-unit``), on the port to port path
+  from ``lane_in_data[665]`` through the sequencer to the frame controller link (``frames.frames[22]``). The
+  sequencer now reports its slot take a cycle later from a register, so that path is gone, but the tracker has not
+  been laid out again. Its synthesis estimate is 1.6 ps on the port to port path from ``lane_in_data`` to
+  ``lane_in_ready``, which stays combinational to keep the latency. The release sign-off is not met until the
+  tracker passes its layout and equivalence check.
+- The frame controller keeps a slot whose take report is pending out of its offers, so its offers now depend on the
+  take report within the cycle. The report leaves a tracker register, but the offers then reach the lane ready
+  outputs through the tracker in the same cycle, which the unit-by-unit layout does not time as one path.
 - The full design meets 3,125 ps in synthesis with 8.2 ps to spare by the layout estimate (``make synth``, final
   RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
   ``make pnr`` was not run as one target. Each unit was run through its two steps, ``make pnr-unit`` and
