@@ -74,11 +74,13 @@ module sng_ab_tracker
   host_rsp_t                                   rsp_q;
   logic                                        running;
 
+  // Connect the lanes. Mask the registered pop with the reset, so that no lane pops while rst_n is low, like the
+  // host ready.
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign head_valid[l] = lane_in[l].valid;
     assign head[l] = lane_in[l].data;
     assign head_hash[l] = lane_in[l].data.slice_hash;
-    assign lane_in[l].ready = head_ready[l];
+    assign lane_in[l].ready = head_ready[l] && rst_n;
     assign verdict_valid[l] = verdict[l].valid;
     assign verdict_data[l] = verdict[l].data;
   end

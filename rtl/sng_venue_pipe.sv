@@ -81,6 +81,7 @@ module sng_venue_pipe
   logic        [   LPV-1:0]                    slot_valid_q;
   logic        [   LPV-1:0][      FRAME_W-1:0] slot_frame_q;
   logic        [   LPV-1:0][       SLOT_W-1:0] slot_id_q;
+  logic        [   LPV-1:0]                    pop_q;
   logic                                        turn_q;
 
   // Per-lane decision
@@ -170,7 +171,8 @@ module sng_venue_pipe
         declares_gap[x] = 1'b0;
       end
 
-      eligible[x] = enable && head_valid[x] && action[x] != ACT_WAIT;
+      // Skip a head already taken, which stays at the lane output until its pop
+      eligible[x] = enable && head_valid[x] && !pop_q[x] && action[x] != ACT_WAIT;
     end
   end
 
@@ -184,7 +186,16 @@ module sng_venue_pipe
     end
   end
 
-  assign head_ready = grant;
+  // Pop the granted head from a register a cycle later, to keep the lane ready off the decision path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_q <= '0;
+    end else begin
+      pop_q <= grant;
+    end
+  end
+
+  assign head_ready = pop_q;
   assign sel = grant[1];
   assign rec = head[sel];
   assign rec_channel = rec.body.channel[CHAN_W-1:0];
@@ -268,7 +279,10 @@ module sng_venue_pipe
   always_comb begin
     for (int x = 0; x < LPV; x++) begin
       same_cycle_verdict[x] = verdict_valid[x] && verdict[x].frame == head[x].frame;
-      if (head_valid[x]) begin
+      // Hold the close while the lane shows a record already taken, because its next head is not out yet
+      if (pop_q[x]) begin
+        close_now[x] = 1'b0;
+      end else if (head_valid[x]) begin
         close_now[x] = open_q[x] && (head[x].frame != open_frame_q[x] || killed[x]);
       end else begin
         close_now[x] = open_q[x] && open_verdict_q[x] && idle_q[x] == IDLE_CLOSE;
@@ -323,13 +337,14 @@ module sng_venue_pipe
           slot_id_q[x] <= offer_slot;
         end
 
-        if (head_valid[x]) begin
+        // Count the cycle of a pending pop as busy, so the idle close bound still starts at an empty lane output
+        if (head_valid[x] || pop_q[x]) begin
           idle_q[x] <= '0;
         end else if (idle_q[x] != IDLE_CLOSE) begin
           idle_q[x] <= idle_q[x] + 1'b1;
         end
 
-        if (!head_valid[x] || head_ready[x]) begin
+        if (!head_valid[x] || grant[x] || pop_q[x]) begin
           age_q[x] <= '0;
         end else if (age_q[x] != '1) begin
           age_q[x] <= age_q[x] + 1'b1;
