@@ -123,8 +123,8 @@ module sng_venue_pipe_formal
     end
   end
 
-  // Lanes behave as FIFO outputs of a parser: a waiting head holds, frames count up by one from 0,
-  // verdicts come once per frame in frame order, and sequence numbers stay small
+  // Lanes behave as FIFO outputs of a parser: a head holds up to the cycle of its registered pop, frames count up
+  // by one from 0, verdicts come once per frame in frame order, and sequence numbers stay small
   always_comb begin
     for (int x = 0; x < LPV; x++) begin
       if (started_q && rst_n) begin
@@ -174,8 +174,23 @@ module sng_venue_pipe_formal
     end
   end
 
+  // Reach both lanes forwarding in back to back cycles while each waits for its pop
+  logic forward_q;
+  logic forward_sel_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_q <= 1'b0;
+      forward_sel_q <= 1'b0;
+    end else begin
+      forward_q <= u_pipe.forward;
+      forward_sel_q <= u_pipe.sel;
+    end
+  end
+
   always_comb begin
     if (started_q && rst_n) begin
+      cover (forward_q && u_pipe.forward && u_pipe.sel != forward_sel_q);
       cover (lane_events[0][EV_TRACK_DUPLICATE] || lane_events[1][EV_TRACK_DUPLICATE]);
       cover (take.valid && take.verdict && take.kill);
       cover (lane_events[0][EV_TRACK_GAP] || lane_events[1][EV_TRACK_GAP]);

@@ -100,6 +100,27 @@ module sng_ab_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) (grant & (grant - 1'b1)) == '0)
   else $error("two lanes granted at once");
 
+  // A granted head pops in the next cycle, and a head waiting for its pop is shown but not granted again
+  logic [LPV-1:0] grant_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= grant;
+    end
+  end
+
+  for (genvar x = 0; x < LPV; x++) begin : g_pop
+    a_pop_after_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) head_ready[x] == grant_q[x])
+    else $error("lane %0d pop does not follow its grant", VENUE * LPV + x);
+
+    a_pop_shown :
+    assert property (@(posedge clk) disable iff (!rst_n) !head_ready[x] || (head_valid[x] && !grant[x]))
+    else $error("lane %0d pop without its head, or its head granted twice", VENUE * LPV + x);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) !take || offer_valid)
   else $error("slot taken without an offer");
 
