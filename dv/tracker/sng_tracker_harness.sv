@@ -13,6 +13,7 @@ module sng_tracker_harness
     // Lanes and verdicts
     input  logic [                  LANES-1:0] lane_valid,
     output logic [                  LANES-1:0] lane_ready,
+    output logic [                  LANES-1:0] lane_take,
     input  logic [LANES*$bits(lane_rec_t)-1:0] lane_data,
     input  logic [                  LANES-1:0] verdict_valid,
     input  logic [ LANES*$bits(verdict_t)-1:0] verdict_data,
@@ -125,6 +126,11 @@ module sng_tracker_harness
     assign lane_ready[l] = lane_in[l].ready;
     assign verdict[l].valid = verdict_valid[l];
     assign verdict[l].data = verdict_data[l*$bits(verdict_t)+:$bits(verdict_t)];
+  end
+
+  // Show the heads taken in each cycle, whose lanes pop in the next one
+  for (genvar v = 0; v < VENUES; v++) begin : g_take
+    assign lane_take[v*LANES_PER_VENUE+:LANES_PER_VENUE] = u_tracker.g_venue[v].u_pipe.grant;
   end
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice

@@ -115,6 +115,7 @@ class Env:
         self.model = SequenceModel(self.gap_hold)
         self.queues = [deque() for _ in range(LANES)]
         self.head_since = [None] * LANES
+        self.pending = [False] * LANES
         self.next_frame = [0] * LANES
         self.sources = [deque() for _ in range(LANES)]
         self.verdict_queue = [deque() for _ in range(LANES)]
@@ -296,25 +297,39 @@ class Env:
     def sample(self, lane_valid, verdicts, slice_ready, msg_ready, trig):
         dut = self.dut
         ready = int(dut.lane_ready.value)
+        taken = int(dut.lane_take.value)
         epoch = int(dut.epoch.value)
         state = int(dut.slot_state.value)
         self.slot_state = [(state >> (2 * k)) & 3 for k in range(SLOTS)]
 
-        # Decide every head on the state before this cycle
+        # Pop a head taken in the cycle before, exactly when its lane ready follows the take
+        for lane in range(LANES):
+            if self.in_reset:
+                break
+            if self.pending[lane] != bool(ready >> lane & 1):
+                self.fail(f"lane {lane} ready {ready >> lane & 1} does not follow its take")
+            if self.pending[lane] and ready >> lane & 1:
+                self.queues[lane].popleft()
+                self.head_since[lane] = None
+            if self.pending[lane] and taken >> lane & 1:
+                self.fail(f"lane {lane} record taken again before its pop")
+
+        # Decide every head on the state before this cycle, apart from a head already taken
         decisions = {}
         for lane in range(LANES):
-            if lane_valid >> lane & 1:
+            if lane_valid >> lane & 1 and not self.pending[lane]:
                 rec = self.queues[lane][0]
                 decisions[lane] = self.model.decide(rec, self.cycle - self.head_since[lane])
+        self.pending = [False] * LANES
         for lane, decision in decisions.items():
-            popped = ready >> lane & 1
+            popped = taken >> lane & 1
             twin = lane ^ 1
             if popped:
                 if decision.action == "wait":
                     self.fail(f"lane {lane} record seq {self.queues[lane][0].seq} taken while it must wait")
                     continue
                 self.take(lane, decision, epoch)
-            elif decision.action in ("killed", "bad_channel", "duplicate") and not (ready >> twin & 1):
+            elif decision.action in ("killed", "bad_channel", "duplicate") and not (taken >> twin & 1):
                 if int(dut.init_done.value) and not self.in_reset:
                     self.fail(f"lane {lane} record seq {self.queues[lane][0].seq} waits needlessly")
 
@@ -395,8 +410,8 @@ class Env:
                     item["use"].work -= 1
 
     def take(self, lane, decision, epoch):
-        rec = self.queues[lane].popleft()
-        self.head_since[lane] = None
+        rec = self.queues[lane][0]
+        self.pending[lane] = True
         self.last_progress = self.cycle
         self.popped.append((lane, rec, decision))
         if decision.event:
