@@ -15,13 +15,14 @@ Missed targets and checks not run
 
 - The A/B tracker missed setup in layout by 1.5 ps at the slow corner (``make pnr-unit``), on the port to port path
   from ``lane_in_data[665]`` through the sequencer to the frame controller link (``frames.frames[22]``). The
-  sequencer now reports its slot take a cycle later from a register, so that path is gone, but the tracker has not
-  been laid out again. Its synthesis estimate is 1.6 ps on the port to port path from ``lane_in_data`` to
-  ``lane_in_ready``, which stays combinational to keep the latency. The release sign-off is not met until the
-  tracker passes its layout and equivalence check.
-- The frame controller keeps a slot whose take report is pending out of its offers, so its offers now depend on the
-  take report within the cycle. The report leaves a tracker register, but the offers then reach the lane ready
-  outputs through the tracker in the same cycle, which the unit-by-unit layout does not time as one path.
+  sequencer now reports its slot take a cycle later and pops the lane heads in the cycle after their take, both from
+  registers, so the only port to port paths left in the tracker are the masks of the lane ready and the host ready
+  by ``rst_n``. Synthesis of the tracker gives 17.5 ps of slack by the layout estimate, on the path from
+  ``lane_in_data[894]`` to a gap note register. The tracker has not been laid out again, and the release sign-off is
+  not met until it passes its layout and equivalence check.
+- The frame controller keeps a slot whose take report is pending out of its offers, so its offers depend on the take
+  report within the cycle. The path runs from a tracker register through the frame controller to the sequencer
+  registers, and the unit by unit layout times it only as two parts against the port delays.
 - The full design meets 3,125 ps in synthesis with 8.2 ps to spare by the layout estimate (``make synth``, final
   RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
   ``make pnr`` was not run as one target. Each unit was run through its two steps, ``make pnr-unit`` and
