@@ -409,6 +409,10 @@ module sng_accum_bank
       p2.slot_mask    <= next_mask;
       p2.slot_pending <= next_pending;
       p2.rebuilding   <= next_rebuilding;
+    end else begin
+      // Clear a slot released while the resolver holds off the evaluation, as in the rows
+      p2.slot_mask    <= p2.slot_mask & ~ctl.slot_release;
+      p2.slot_pending <= p2.slot_pending & ~ctl.slot_release;
     end
   end
 

@@ -124,6 +124,7 @@ module sng_resolver
         .trigger_enable(cfg.trigger_enable),
         .inhibit       (ctl.inhibit),
         .slot_state    (ctl.slot_state),
+        .slot_release  (ctl.slot_release),
         .eval_valid    (eval_in[lane].valid),
         .eval          (lane_eval),
         .eval_ready    (lane_eval_ready),

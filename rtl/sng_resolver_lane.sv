@@ -9,6 +9,7 @@ module sng_resolver_lane
     input logic                    trigger_enable,
     input logic                    inhibit,
     input slot_state_e [SLOTS-1:0] slot_state,
+    input logic        [SLOTS-1:0] slot_release,
 
     // Evaluations from the bank
     input  logic  eval_valid,
@@ -100,9 +101,16 @@ module sng_resolver_lane
     end
   end
 
+  // Drop a released slot from every mask in flight, as the bank drops it from its rows. A slot can be taken again
+  // in the cycle of its release, and a stale bit would then block on the new frame.
   always_ff @(posedge clk) begin
     if (advance) begin
-      s1 <= eval;
+      s1              <= eval;
+      s1.slot_mask    <= eval.slot_mask & ~slot_release;
+      s1.slot_pending <= eval.slot_pending & ~slot_release;
+    end else begin
+      s1.slot_mask    <= s1.slot_mask & ~slot_release;
+      s1.slot_pending <= s1.slot_pending & ~slot_release;
     end
   end
 
@@ -171,13 +179,20 @@ module sng_resolver_lane
       s2.basket       <= s1.basket;
       s2.etf_raw_bid  <= s1.etf_raw_bid;
       s2.etf_raw_ask  <= s1.etf_raw_ask;
-      s2.slot_mask    <= s1.slot_mask;
-      s2.slot_pending <= s1.slot_pending;
+      s2.slot_mask    <= s1.slot_mask & ~slot_release;
+      s2.slot_pending <= s1.slot_pending & ~slot_release;
       s2.order        <= s1.order;
       s2.gates_open   <= gates_open;
       s3              <= s2;
+      s3.slot_mask    <= s2.slot_mask & ~slot_release;
+      s3.slot_pending <= s2.slot_pending & ~slot_release;
       s3_buy_holds    <= buy_holds;
       s3_sell_holds   <= sell_holds;
+    end else begin
+      s2.slot_mask    <= s2.slot_mask & ~slot_release;
+      s2.slot_pending <= s2.slot_pending & ~slot_release;
+      s3.slot_mask    <= s3.slot_mask & ~slot_release;
+      s3.slot_pending <= s3.slot_pending & ~slot_release;
     end
   end
 

@@ -213,11 +213,32 @@ module sng_accum_bank_chk
       fix.basket
   ) == BANK_W'(BANK));
 
+  // A held evaluation stays stable, but for the bits of slots released meanwhile, which leave its masks
+  eval_t eval_body;
+
+  always_comb begin
+    eval_body              = eval;
+    eval_body.slot_mask    = '0;
+    eval_body.slot_pending = '0;
+  end
+
   a_eval_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     eval_valid && !eval_ready |=> eval_valid && $stable(
-      eval
+      eval_body
   ));
+
+  logic [SLOTS-1:0] kept_mask_q;
+  logic [SLOTS-1:0] kept_pending_q;
+
+  always_ff @(posedge clk) begin
+    kept_mask_q    <= eval.slot_mask & ~slot_release;
+    kept_pending_q <= eval.slot_pending & ~slot_release;
+  end
+
+  a_eval_mask_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eval_valid && !eval_ready |=> (eval.slot_mask == kept_mask_q) && (eval.slot_pending == kept_pending_q));
 
   a_nothing_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
