@@ -63,6 +63,7 @@ class ResolverBench:
         self.host_responses = deque()
         self.tready_rate = 1.0
         self.slot_state = [SLOT_FREE] * SLOTS
+        self.slot_release = 0
         self.inhibit = 0
         self.trigger_enable = 1
         self.expected = [deque() for _ in range(BANKS)]
@@ -86,7 +87,6 @@ class ResolverBench:
         dut.verdict_valid.value = 0
         dut.host_req_valid.value = 0
         dut.m_trig_tready.value = 1
-        dut.slot_release.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -94,6 +94,7 @@ class ResolverBench:
     def apply_controls(self):
         dut = self.dut
         dut.slot_state.value = sum(state << (2 * slot) for slot, state in enumerate(self.slot_state))
+        dut.slot_release.value = self.slot_release
         dut.inhibit.value = self.inhibit
         dut.trigger_enable.value = self.trigger_enable
 
@@ -505,6 +506,43 @@ async def test_purity(dut):
     for index, (mask, pending, spec, slot, fires) in enumerate(cases):
         count = len(triggers_of(bench, 16 + index))
         assert count == int(fires), f"case {index} (mask {mask:08b}, pending {pending:08b}): {count} triggers"
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_release_in_flight(dut):
+    """A committed slot in the mask is freed and taken by another frame while the evaluation is in the lane. The
+    new frame never reached the basket, so the evaluation must fire."""
+    bench = await start(dut, 29)
+    rng = bench.rng
+    slot = 2
+    bit = 1 << slot
+    names = {SLOT_SPEC: "speculative", SLOT_KILL: "killed"}
+    cases = [(delay, state) for state in names for delay in range(4)]
+    for index in range(len(cases)):
+        bench.configure(24 + index, coverage_threshold=0)
+    await bench.drain("configure")
+    for index, (delay, state) in enumerate(cases):
+        basket = 24 + index
+        lane = basket % BANKS
+        bench.slot_state[slot] = SLOT_COMMIT
+        bench.send(buy_eval(rng, basket, mask=bit, pending=bit, tag=index))
+
+        # Free the slot a few cycles after the lane takes the evaluation, then hand it to another frame
+        while bench.lanes[lane] or bench.current[lane] is not None:
+            await RisingEdge(dut.clk)
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        bench.slot_state[slot] = SLOT_FREE
+        bench.slot_release = bit
+        await RisingEdge(dut.clk)
+        bench.slot_release = 0
+        bench.slot_state[slot] = state
+        await bench.drain(f"release {delay} cycles after the take, slot {names[state]} again")
+        count = len(triggers_of(bench, basket))
+        assert count == 1, f"release {delay} cycles after the take, slot {names[state]} again: {count} triggers"
+        bench.slot_state[slot] = SLOT_FREE
     bench.check_counts()
     bench.running = False
 
