@@ -8,12 +8,7 @@ failures instead of failing the run. A test named elsewhere in this list must pa
 Failing tests
 -------------
 
-- ``top_slots::ShortFramesOfOneLegTest``: with every slot in use, one of 100 one-record frames that meet the buy
-  threshold makes no trigger and counts ``BLOCKED``, although every earlier frame of its leg had its verdict.
-- ``top_slots::SlotPressureSeed1Test``: under the same slot pressure, committed frames of single-leg baskets lose an
-  evaluation, so three triggers that the model expects are missing.
-- ``top_slots::SlotPressureSeed2Test``: the same, four triggers missing.
-- ``top_slots::TwinRaceSeed2Test``: the same with A and B copies, one trigger missing.
+No test fails.
 
 Missed targets and checks not run
 ---------------------------------
