@@ -8,7 +8,7 @@ failures instead of failing the run. A test named elsewhere in this list must pa
 Failing tests
 -------------
 
-None listed.
+No test fails.
 
 Missed targets and checks not run
 ---------------------------------
