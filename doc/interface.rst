@@ -780,7 +780,9 @@ often it ticked under the slot: its first walk under the slot adds one and its s
 slot therefore stops blocking a basket once the undo of each of its legs has reached it.
 
 An update may fire only if no other slot in the mask is still speculative, and no killed slot in the mask has a
-non-zero count. Committed slots never block. A blocked evaluation is not retried, and the next update of the basket
+non-zero count. The rule is judged with the mask and the slot states of the same moment, so a slot that is freed and
+taken by another frame while an update of the basket is on its way does not block that update. Committed slots never
+block. A blocked evaluation is not retried, and the next update of the basket
 evaluates again. ``BLOCKED`` counts every side that would have fired but for the purity rule, a killed slot of its own
 or the trigger inhibit.
 
