@@ -493,7 +493,8 @@ module sng_regs
       .bg_rsp        (basket_bg.rsp),
       .note_valid    (table_note.cmd_valid),
       .note_cmd      (table_note.cmd),
-      .note_busy     (table_note.busy)
+      .note_busy     (table_note.busy),
+      .note_hold     (table_note.hold)
   );
 
   // Connect the unit ports

@@ -368,6 +368,7 @@ module sng_scrubber
   logic          [15:0] range_end;
   logic                 note_hit_new;
   logic                 note_hit_held;
+  logic                 check_sent;
   host_req_t            held_cmd_q;
 
   function automatic logic spoils_pass(input host_req_t cmd, input logic [BASKET_W-1:0] basket,
@@ -424,6 +425,12 @@ module sng_scrubber
   assign note_hit_held = note.busy && spoils_pass(
       held_cmd_q, basket_q, set_q, range_first, range_end
   );
+
+  // Hold a spoiling command while the check is out
+  // The check carries values read before the command, so the command waits until the bank has applied it. One
+  // announced in the cycle the check is sent still aborts the pass.
+  assign check_sent = ((state_q == ST_SEND) || (state_q == ST_WAIT)) && (fix_q.op == FIX_CHECK);
+  assign note.hold = rst_n && check_sent && (note_hit_new || (note_hit_held && !note.cmd_valid));
 
   always_ff @(posedge clk) begin
     if (note.cmd_valid) begin

@@ -10,9 +10,10 @@ interface sng_table_note_if
   logic      cmd_valid;
   host_req_t cmd;
   logic      busy;
+  logic      hold;
 
-  modport regs(output cmd_valid, output cmd, output busy);
+  modport regs(output cmd_valid, output cmd, output busy, input hold);
 
-  modport scrubber(input cmd_valid, input cmd, input busy);
+  modport scrubber(input cmd_valid, input cmd, input busy, output hold);
 
 endinterface

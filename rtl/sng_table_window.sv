@@ -44,7 +44,8 @@ module sng_table_window
     // Commands seen by the scrubber
     output logic      note_valid,
     output host_req_t note_cmd,
-    output logic      note_busy
+    output logic      note_busy,
+    input  logic      note_hold
 );
 
   localparam int unsigned BG_SETTLE_CYCLES = 8;
@@ -74,6 +75,8 @@ module sng_table_window
   logic                              timer_expired;
   logic          [  BG_SETTLE_W-1:0] settle;
   logic                              host_ready;
+  logic                              host_offer;
+  logic                              bg_offer;
   logic                              host_answer;
   logic                              bg_answer;
   host_rsp_t                         host_answer_word;
@@ -230,7 +233,7 @@ module sng_table_window
           if (bg_answer) begin
             done  <= 1'b1;
             state <= WINDOW_IDLE;
-          end else if ((state == WINDOW_BG_REQ) && bg_req_ready) begin
+          end else if (bg_offer && bg_req_ready) begin
             settle <= '0;
             state  <= (cmd.op == HOST_READ) ? WINDOW_BG_RSP : WINDOW_BG_SETTLE;
           end
@@ -258,15 +261,19 @@ module sng_table_window
     end
   end
 
+  // Keep a command that the scrubber holds from its unit, with BUSY still set
+  assign host_offer = (state == WINDOW_HOST_REQ) && !note_hold;
+  assign bg_offer   = (state == WINDOW_BG_REQ) && !note_hold;
+
   // Unit ports
   always_comb begin
     host_ready = 1'b0;
     host_answer = 1'b0;
     host_answer_word = '0;
     for (int unsigned index = 0; index < HOST_PORTS; index++) begin
-      host_req_valid[index] = (state == WINDOW_HOST_REQ) && (port == HOST_PORT_W'(index));
+      host_req_valid[index] = host_offer && (port == HOST_PORT_W'(index));
       if (port == HOST_PORT_W'(index)) begin
-        host_ready = (state == WINDOW_HOST_REQ) && host_req_ready[index];
+        host_ready = host_offer && host_req_ready[index];
         host_answer = ((state == WINDOW_HOST_RSP) || host_ready) && host_rsp_valid[index];
         host_answer_word = host_rsp[index];
       end
@@ -290,9 +297,9 @@ module sng_table_window
   // Bank background port
   assign basket = cmd.addr[BASKET_W-1:0];
   assign view = cmd.addr[BASKET_VIEW_LSB+:BASKET_VIEW_W];
-  assign bg_req_valid = (state == WINDOW_BG_REQ);
+  assign bg_req_valid = bg_offer;
   assign bg_answer = (cmd.op == HOST_READ) && bg_rsp_valid
-      && ((state == WINDOW_BG_RSP) || ((state == WINDOW_BG_REQ) && bg_req_ready));
+      && ((state == WINDOW_BG_RSP) || (bg_offer && bg_req_ready));
   assign bg_bank = basket_bank(basket);
   assign bg_req = '{
           op: (cmd.op == HOST_READ) ? BG_READ : BG_INIT,

@@ -59,6 +59,7 @@ module sng_regs_harness
   output logic                         note_valid,
   output logic [$bits(host_req_t)-1:0] note_cmd,
   output logic                         note_busy,
+  input  logic                         note_hold,
 
   output logic build_nav_pub,
   output logic build_shadow
@@ -151,6 +152,7 @@ module sng_regs_harness
   assign note_valid = table_note.cmd_valid;
   assign note_cmd   = table_note.cmd;
   assign note_busy  = table_note.busy;
+  assign table_note.hold = note_hold;
 
   assign cfg_bits = cfg;
   assign build_nav_pub = NAV_PUB_EN;

@@ -198,6 +198,7 @@ async def start(dut, init_done=1):
     dut.init_done.value = 0
     dut.swap_active.value = 0
     dut.scrub_status.value = 0
+    dut.note_hold.value = 0
     for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
         getattr(dut, name).value = 0
     for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arprot",

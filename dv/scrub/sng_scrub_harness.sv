@@ -22,6 +22,7 @@ module sng_scrub_harness
     input  logic                                                    note_cmd_valid,
     input  logic [    $bits(host_req_t)-1:0]                        note_cmd_data,
     input  logic                                                    note_busy,
+    output logic                                                    note_hold,
     output logic [                BANKS-1:0]                        fix_req_valid,
     output logic [         $bits(fix_t)-1:0]                        fix_req_data,
     input  logic [                BANKS-1:0]                        fix_req_ready,
@@ -124,6 +125,7 @@ module sng_scrub_harness
   assign note.cmd_valid = note_cmd_valid;
   assign note.cmd       = host_req_t'(note_cmd_data);
   assign note.busy      = note_busy;
+  assign note_hold      = note.hold;
 
   scrub_status_t scrub_status;
 

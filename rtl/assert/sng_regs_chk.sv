@@ -30,6 +30,8 @@ module sng_regs_chk
     input logic                       note_valid,
     input host_req_t                  note_cmd,
     input logic                       note_busy,
+    input logic                       note_hold,
+    input logic                       bg_req_valid,
     input logic                       init_done
 );
 
@@ -159,6 +161,12 @@ module sng_regs_chk
   a_note_stable :
   assert property (note_busy |-> $stable(note_cmd) || !$past(note_busy));
 
+  // A command held for a scrub check stays busy and reaches no unit, then is offered once released
+  a_held_not_sent :
+  assert property (note_hold && note_busy |-> !(|host_req_valid) && !bg_req_valid);
+  a_held_then_sent :
+  assert property (note_hold && note_busy ##1 !note_hold && note_busy |-> (|host_req_valid) || bg_req_valid);
+
 endmodule
 
 bind sng_regs sng_regs_chk u_sng_regs_chk (
@@ -188,5 +196,7 @@ bind sng_regs sng_regs_chk u_sng_regs_chk (
     .note_valid    (table_note.cmd_valid),
     .note_cmd      (table_note.cmd),
     .note_busy     (table_note.busy),
+    .note_hold     (table_note.hold),
+    .bg_req_valid  (basket_bg.req_valid),
     .init_done     (init_done)
 );

@@ -38,7 +38,13 @@ module sng_scrubber_chk
     input logic                                fetch_take,
     input logic                                fetch_arrive,
     input logic      [               3:0]      fetch_count,
-    input logic      [               3:0]      fetch_inflight
+    input logic      [               3:0]      fetch_inflight,
+    input logic                                window,
+    input logic                                note_valid,
+    input logic                                note_busy,
+    input logic                                note_spoils_new,
+    input logic                                note_spoils_held,
+    input logic                                note_hold
 );
 
   localparam int unsigned ROB_DEPTH = 8;
@@ -104,6 +110,36 @@ module sng_scrubber_chk
   assert property (fix_valid |-> fix.pass == pass);
   a_check_after_barrier :
   assert property ($rose(fix_valid) && (fix.op == FIX_CHECK) |-> $past(barrier_clear));
+
+  // Spoiling commands: before the check is sent they abort the pass, after it they wait for its answer
+  logic check_out;
+  logic spoils_now;
+  logic window_q;
+  logic spoiled_q;
+
+  assign check_out  = (fix.op == FIX_CHECK) && (fix_valid || fix_waiting_q);
+  assign spoils_now = note_spoils_new || (note_spoils_held && !note_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_q  <= 1'b0;
+      spoiled_q <= 1'b0;
+    end else begin
+      window_q  <= window;
+      spoiled_q <= (spoiled_q && !(window && !window_q)) || (window && note_spoils_new);
+    end
+  end
+
+  a_no_check_after_spoil :
+  assert property ($rose(fix_valid) && (fix.op == FIX_CHECK) |-> !spoiled_q);
+  a_spoil_held_in_check :
+  assert property (check_out && note_busy && spoils_now |-> note_hold);
+  a_hold_only_in_check :
+  assert property (note_hold |-> check_out && note_busy && spoils_now);
+  a_hold_until_answer :
+  assert property (note_hold && !fix_answer && !note_valid |=> note_hold || !note_busy);
+  a_hold_ends_after_answer :
+  assert property (note_hold && fix_answer |=> !note_hold);
 
   // The slices see the pass open from the open's answer to the close's answer
   a_open_after_answer :
@@ -174,37 +210,43 @@ endmodule
 bind sng_scrubber sng_scrubber_chk #(
     .SHADOW_EN(SHADOW_EN)
 ) u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .host_req_valid(host.req_valid),
-    .host_req_ready(host.req_ready),
-    .host_rsp_valid(host.rsp_valid),
-    .fix_valid     (fix_valid_q),
-    .fix_taken     (fix_taken),
-    .fix           (fix_q),
-    .bank_sel      (bank_sel),
-    .fix_done_valid(fix_done_valid),
-    .fix_done      (fix_done),
-    .pass_open     (pass_open_q),
-    .pass          (pass_q),
-    .set_sel       (wset.set_sel),
-    .basket        (basket_q),
-    .basket_sel    (basket_sel_q),
-    .swap_active   (wset.swap_active),
-    .barrier_clear (barrier_clear),
-    .events        (events),
-    .leg_req_valid (leg_req_valid),
-    .leg_req_ready (leg_req_ready),
-    .leg_req_leg   (leg_req_leg),
-    .leg_rsp_valid (leg_rsp_valid),
-    .leg_held      (u_dot.held_q),
-    .leg_answered  (u_dot.answered_q),
-    .summed        (u_dot.summed_q),
-    .total         (u_dot.total_q),
-    .dot_start     (u_dot.begin_run),
-    .fetch_take    (u_dot.fetch_take),
-    .fetch_arrive  (u_dot.fetch_arrive),
-    .fetch_count   (u_dot.fetch_count_q),
-    .fetch_inflight(u_dot.inflight_count)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_done       (init_done),
+    .host_req_valid  (host.req_valid),
+    .host_req_ready  (host.req_ready),
+    .host_rsp_valid  (host.rsp_valid),
+    .fix_valid       (fix_valid_q),
+    .fix_taken       (fix_taken),
+    .fix             (fix_q),
+    .bank_sel        (bank_sel),
+    .fix_done_valid  (fix_done_valid),
+    .fix_done        (fix_done),
+    .pass_open       (pass_open_q),
+    .pass            (pass_q),
+    .set_sel         (wset.set_sel),
+    .basket          (basket_q),
+    .basket_sel      (basket_sel_q),
+    .swap_active     (wset.swap_active),
+    .barrier_clear   (barrier_clear),
+    .events          (events),
+    .leg_req_valid   (leg_req_valid),
+    .leg_req_ready   (leg_req_ready),
+    .leg_req_leg     (leg_req_leg),
+    .leg_rsp_valid   (leg_rsp_valid),
+    .leg_held        (u_dot.held_q),
+    .leg_answered    (u_dot.answered_q),
+    .summed          (u_dot.summed_q),
+    .total           (u_dot.total_q),
+    .dot_start       (u_dot.begin_run),
+    .fetch_take      (u_dot.fetch_take),
+    .fetch_arrive    (u_dot.fetch_arrive),
+    .fetch_count     (u_dot.fetch_count_q),
+    .fetch_inflight  (u_dot.inflight_count),
+    .window          (window_q),
+    .note_valid      (note.cmd_valid),
+    .note_busy       (note.busy),
+    .note_spoils_new (note_hit_new),
+    .note_spoils_held(note_hit_held),
+    .note_hold       (note.hold)
 );

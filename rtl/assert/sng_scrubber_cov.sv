@@ -5,7 +5,8 @@ module sng_scrubber_cov
 (
     input logic                      clk,
     input logic                      rst_n,
-    input logic [EV_SCRUB_COUNT-1:0] events
+    input logic [EV_SCRUB_COUNT-1:0] events,
+    input logic                      hold
 );
 
   // Outcome of each pass
@@ -32,10 +33,15 @@ module sng_scrubber_cov
     end
   end
 
+  // Table command held over a check
+  c_command_held :
+  cover property (@(posedge clk) disable iff (!rst_n) hold ##1 !hold);
+
 endmodule
 
 bind sng_scrubber sng_scrubber_cov u_cov (
     .clk   (clk),
     .rst_n (rst_n),
-    .events(events)
+    .events(events),
+    .hold  (note.hold)
 );

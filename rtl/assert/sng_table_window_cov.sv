@@ -9,7 +9,10 @@ module sng_table_window_cov
     input logic     done,
     input tbl_cmd_t cmd,
     input logic     error,
-    input logic     timeout
+    input logic     timeout,
+    input logic     busy,
+    input logic     hold,
+    input logic     sent
 );
 
   typedef enum int unsigned {
@@ -59,6 +62,10 @@ module sng_table_window_cov
   c_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) done && timeout);
 
+  // Command held for a scrub check, then sent
+  c_held_then_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) busy && hold ##1 !hold && sent);
+
 endmodule
 
 bind sng_table_window sng_table_window_cov u_cov (
@@ -67,5 +74,8 @@ bind sng_table_window sng_table_window_cov u_cov (
     .done   (done),
     .cmd    (cmd),
     .error  (error),
-    .timeout(timeout)
+    .timeout(timeout),
+    .busy   (busy),
+    .hold   (note_hold),
+    .sent   ((|host_req_valid) || bg_req_valid)
 );

@@ -57,6 +57,7 @@ module sng_regs_flat
     output logic table_note_cmd_valid,
     output host_req_t table_note_cmd,
     output logic table_note_busy,
+    input logic table_note_hold,
 
     input logic [         LANES-1:0][EV_PARSE_COUNT-1:0] parse_events,
     input logic [         LANES-1:0][EV_TRACK_COUNT-1:0] track_events,
@@ -91,6 +92,7 @@ module sng_regs_flat
   assign table_note_cmd_valid = table_note.cmd_valid;
   assign table_note_cmd       = table_note.cmd;
   assign table_note_busy      = table_note.busy;
+  assign table_note.hold      = table_note_hold;
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     assign lookup_req_valid[slice]      = lookup_host[slice].req_valid;

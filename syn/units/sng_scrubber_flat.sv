@@ -27,6 +27,7 @@ module sng_scrubber_flat
     input logic note_cmd_valid,
     input host_req_t note_cmd,
     input logic note_busy,
+    output logic note_hold,
     output logic [EV_SCRUB_COUNT-1:0] events,
     output scrub_status_t status,
     output logic init_done
@@ -48,6 +49,7 @@ module sng_scrubber_flat
   assign note.cmd_valid = note_cmd_valid;
   assign note.cmd       = note_cmd;
   assign note.busy      = note_busy;
+  assign note_hold      = note.hold;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     assign fix_req_valid[bank]  = fix[bank].req_valid;
