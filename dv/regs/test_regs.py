@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 import regs
@@ -865,6 +865,7 @@ async def test_reset_edges(dut):
     dut.init_done.value = 0
     dut.swap_active.value = 0
     dut.scrub_status.value = 0
+    dut.note_hold.value = 0
     for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
         getattr(dut, name).value = 0
     Watchdog(dut)
@@ -1025,3 +1026,84 @@ async def test_table_note(dut):
     await ClockCycles(dut.clk, 120)
     assert len(notes) == before + 1 and notes[-1][0]["table_sel"] == regs.TABLES["INDIRECT"]
     dut._log.info("an ignored command is not announced")
+
+
+@cocotb.test()
+async def test_table_hold(dut):
+    """A command held for a scrub check stays busy and reaches no table until the hold drops, then completes."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    bank = BankResponder(dut)
+    bank.answer_init = True
+    rng = random.Random(29)
+    status_address = regs.BY_NAME["TBL_STATUS"].offset
+    trace = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            trace.append((int(dut.note_hold.value), int(dut.note_busy.value),
+                          int(dut.host_req_valid.value) != 0 or int(dut.bg_req_valid.value) != 0))
+
+    cocotb.start_soon(watch())
+    held_cycles = 150
+    cases = [("LEG_CONFIG", regs.OP_WRITE, 1, 40), ("SYMBOL", regs.OP_INSERT, 2, 0), ("SCRUB_BASKET", regs.OP_WRITE, 0, 12),
+             ("INDIRECT", regs.OP_WRITE, 0, 9), ("BASKET_INIT", regs.OP_WRITE, 0, 300)]
+    for table, op, slice_index, addr in cases:
+        word = rng.getrandbits(81 if table == "BASKET_INIT" else 192)
+        unit_takes, bank_takes = len(units.seen), len(bank.seen)
+
+        # Raise the hold before the command is announced, as the scrubber does for a check in flight
+        dut.note_hold.value = 1
+        await command(axil, watchdog, table, op, slice_index, addr, word, wait=False)
+        start_index = len(trace)
+        await ClockCycles(dut.clk, held_cycles)
+        status, _ = await read(axil, status_address)
+        assert status & regs.TBL_BUSY, f"{table}: BUSY clear while the command is held"
+        assert len(units.seen) == unit_takes and len(bank.seen) == bank_takes, f"{table}: reached its table while held"
+        assert not any(sent for _, _, sent in trace[start_index:]), f"{table}: offered to its table while held"
+
+        # Drop the hold, then the command is offered in the next cycle and ends as usual
+        await FallingEdge(dut.clk)
+        dut.note_hold.value = 0
+        release_index = len(trace)
+        for _ in range(6000):
+            status, _ = await read(axil, status_address)
+            if not status & regs.TBL_BUSY:
+                break
+        watchdog.kick()
+        assert status & (regs.TBL_ERROR | regs.TBL_TIMEOUT) == 0, f"{table}: status 0x{status:x} after the hold"
+        assert trace[release_index][2], f"{table}: not offered in the cycle the hold dropped"
+        if table == "BASKET_INIT":
+            assert len(bank.seen) == bank_takes + 1, f"{table}: {len(bank.seen) - bank_takes} bank requests"
+            assert bank.seen[-1][1]["cash"] == word & ((1 << 64) - 1), f"{table}: wrong cash after the hold"
+        else:
+            assert len(units.seen) == unit_takes + 1, f"{table}: {len(units.seen) - unit_takes} unit requests"
+            assert units.seen[-1][1:] == (op, regs.TABLES[table], addr, word), f"{table}: wrong request after the hold"
+        dut._log.info("%s op %d held %d cycles, then sent and completed", table, op, held_cycles)
+
+    # Without the hold a command is sent as it is announced
+    unit_takes = len(units.seen)
+    start_index = len(trace)
+    status = await command(axil, watchdog, "LEG_CONFIG", regs.OP_READ, 0, 40)
+    assert status & (regs.TBL_ERROR | regs.TBL_TIMEOUT) == 0 and len(units.seen) == unit_takes + 1
+    assert not any(hold for hold, _, _ in trace[start_index:])
+    dut._log.info("a command without the hold was sent at once")
+
+    # A hold past the time limit ends the command with TIMEOUT, and the table is never reached
+    unit_takes = len(units.seen)
+    dut.note_hold.value = 1
+    await command(axil, watchdog, "INDIRECT", regs.OP_WRITE, 0, 10, rng.getrandbits(192), wait=False)
+    await ClockCycles(dut.clk, TABLE_TIMEOUT_CYCLES + 20)
+    watchdog.kick()
+    status, _ = await read(axil, status_address)
+    assert status & regs.TBL_TIMEOUT and status & regs.TBL_ERROR and not status & regs.TBL_BUSY, \
+        f"held command status 0x{status:x} after the time limit"
+    assert len(units.seen) == unit_takes, "a command held past the time limit reached its table"
+    dut.note_hold.value = 0
+    await ClockCycles(dut.clk, 20)
+    assert len(units.seen) == unit_takes, "a command withdrawn at the time limit was sent later"
+    dut._log.info("a command held past the time limit ended with TIMEOUT, unsent")

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from scrub_model import (BANKS, BASKETS, EPOCHS, EV_CORRECT, EV_ORDER, EV_PASS, EV_RETRY, EV_SWAP, FIX_ABORT,
                          FIX_CHECK, FIX_OPEN, HOST_DELETE, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE,
@@ -322,6 +322,41 @@ class Bench:
         return [fix for fix in self.env.fix_log if fix["op"] == FIX_OPEN and fix["basket"] == number]
 
 
+def table_cases(basket, target):
+    """Table commands that spoil a pass of the target basket, and commands that leave it alone."""
+    first, count = basket.first, len(basket.entries)
+    other = 0 if target != 0 else 1
+    row_with = LIST_ROW.pack(entry0={"basket": other}, entry1={"basket": target, "weight": 5})
+    row_without = LIST_ROW.pack(entry0={"basket": other}, entry1={"basket": target + 1})
+    spoiling = [
+        ("scrub list entry", HOST_WRITE, TBL_SCRUB_LIST0, first + count - 1, 0),
+        ("scrub basket word", HOST_WRITE, TBL_SCRUB_BASKET, target, 0),
+        ("membership row", HOST_WRITE, TBL_LIST1, 77, row_with),
+        ("row initialization", HOST_WRITE, TBL_BASKET_INIT, target, 0),
+        ("leg configuration", HOST_WRITE, TBL_LEG_CONFIG, 5, 0),
+        ("symbol insert", HOST_INSERT, TBL_SYMBOL, 0, 0),
+        ("symbol delete", HOST_DELETE, TBL_SYMBOL, 0, 0),
+        ("indirection", HOST_WRITE, TBL_INDIRECT, 9, 0),
+    ]
+    harmless = [
+        ("scrub list past the end", HOST_WRITE, TBL_SCRUB_LIST0, first + count, 0),
+        ("scrub list before the start", HOST_WRITE, TBL_SCRUB_LIST0, first - 1, 0),
+        ("scrub list of the other set", HOST_WRITE, TBL_SCRUB_LIST1, first, 0),
+        ("other set's basket word", HOST_WRITE, TBL_SCRUB_BASKET, (1 << 10) | target, 0),
+        ("next basket word", HOST_WRITE, TBL_SCRUB_BASKET, target + 1, 0),
+        ("membership row without it", HOST_WRITE, TBL_LIST0, 78, row_without),
+        ("membership row read", HOST_READ, TBL_LIST0, 77, row_with),
+        ("row read", HOST_READ, TBL_BASKET_INIT, target, 0),
+        ("other row initialization", HOST_WRITE, TBL_BASKET_INIT, target + 8, 0),
+        ("leg configuration read", HOST_READ, TBL_LEG_CONFIG, 5, 0),
+        ("leg state write", HOST_WRITE, TBL_LEG_STATE, 5, 0),
+        ("symbol read", HOST_READ, TBL_SYMBOL, 0, 0),
+        ("channel write", HOST_WRITE, TBL_CHANNEL, 3, 0),
+        ("basket configuration", HOST_WRITE, TBL_BASKET, target, 0),
+    ]
+    return spoiling, harmless
+
+
 async def setup(dut, seed):
     bench = Bench(dut, seed)
     await bench.start()
@@ -457,37 +492,7 @@ async def test_table_note_abort(dut):
     bench = await setup(dut, 18)
     await bench.bring_up()
     target = 3
-    basket = bench.world.sets[0][target]
-    first, count = basket.first, len(basket.entries)
-    other = 0 if target != 0 else 1
-    row_with = LIST_ROW.pack(entry0={"basket": other}, entry1={"basket": target, "weight": 5})
-    row_without = LIST_ROW.pack(entry0={"basket": other}, entry1={"basket": target + 1})
-    spoiling = [
-        ("scrub list entry", HOST_WRITE, TBL_SCRUB_LIST0, first + count - 1, 0),
-        ("scrub basket word", HOST_WRITE, TBL_SCRUB_BASKET, target, 0),
-        ("membership row", HOST_WRITE, TBL_LIST1, 77, row_with),
-        ("row initialization", HOST_WRITE, TBL_BASKET_INIT, target, 0),
-        ("leg configuration", HOST_WRITE, TBL_LEG_CONFIG, 5, 0),
-        ("symbol insert", HOST_INSERT, TBL_SYMBOL, 0, 0),
-        ("symbol delete", HOST_DELETE, TBL_SYMBOL, 0, 0),
-        ("indirection", HOST_WRITE, TBL_INDIRECT, 9, 0),
-    ]
-    harmless = [
-        ("scrub list past the end", HOST_WRITE, TBL_SCRUB_LIST0, first + count, 0),
-        ("scrub list before the start", HOST_WRITE, TBL_SCRUB_LIST0, first - 1, 0),
-        ("scrub list of the other set", HOST_WRITE, TBL_SCRUB_LIST1, first, 0),
-        ("other set's basket word", HOST_WRITE, TBL_SCRUB_BASKET, (1 << 10) | target, 0),
-        ("next basket word", HOST_WRITE, TBL_SCRUB_BASKET, target + 1, 0),
-        ("membership row without it", HOST_WRITE, TBL_LIST0, 78, row_without),
-        ("membership row read", HOST_READ, TBL_LIST0, 77, row_with),
-        ("row read", HOST_READ, TBL_BASKET_INIT, target, 0),
-        ("other row initialization", HOST_WRITE, TBL_BASKET_INIT, target + 8, 0),
-        ("leg configuration read", HOST_READ, TBL_LEG_CONFIG, 5, 0),
-        ("leg state write", HOST_WRITE, TBL_LEG_STATE, 5, 0),
-        ("symbol read", HOST_READ, TBL_SYMBOL, 0, 0),
-        ("channel write", HOST_WRITE, TBL_CHANNEL, 3, 0),
-        ("basket configuration", HOST_WRITE, TBL_BASKET, target, 0),
-    ]
+    spoiling, harmless = table_cases(bench.world.sets[0][target], target)
 
     # Keep the pass of the target open at its drain barrier
     dut.scrub_enable.value = 1
@@ -607,6 +612,175 @@ async def test_read_held_through_abort(dut):
     checks = [fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK and fix["basket"] == target]
     assert len(checks) == 1 and checks[0]["pass_number"] == opens[-1]["pass_number"], "the retry was not checked"
     bench.check_rows(range(POPULATED), "after the held read")
+
+
+async def watch_hold(bench, trace):
+    """Record the hold output and the note and answer inputs once a cycle, after the model has driven them."""
+    dut = bench.dut
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        trace.append({"cycle": bench.env.cycle, "hold": int(dut.note_hold.value),
+                      "valid": int(dut.note_cmd_valid.value), "busy": int(dut.note_busy.value),
+                      "done": int(dut.fix_done_valid.value), "open": int(dut.pass_open.value)})
+
+
+def holds_since(trace, cycle):
+    return [sample["hold"] for sample in trace if sample["cycle"] >= cycle]
+
+
+async def held_check(bench, target, weight_set, name):
+    """Offer spoiling and harmless commands while the target's check waits at its bank, then let it apply."""
+    dut = bench.dut
+    trace = []
+    watcher = cocotb.start_soon(watch_hold(bench, trace))
+    spoiling, harmless = table_cases(bench.world.sets[weight_set][target], target)
+    if weight_set:
+        spoiling = [case if case[2] != TBL_SCRUB_LIST0 else case[:2] + (TBL_SCRUB_LIST1,) + case[3:]
+                    for case in spoiling]
+        spoiling = [case if case[2] != TBL_SCRUB_BASKET else case[:3] + ((1 << 10) | target, 0)
+                    for case in spoiling]
+        harmless = [case for case in harmless if case[2] not in (TBL_SCRUB_LIST0, TBL_SCRUB_LIST1,
+                                                                 TBL_SCRUB_BASKET)]
+    bench.env.check_holds[target] = (0, 100_000)
+    await bench.wait_for(lambda: bench.env.held is not None, 4 * ROUND_LIMIT, f"{name}: check of {target} offered")
+    dut.scrub_enable.value = 0
+    counts = bench.counts()
+    await ClockCycles(dut.clk, 5)
+
+    # Commands that leave the pass alone run at once
+    for case, op, table, addr, wdata in harmless:
+        start = bench.env.cycle + 1
+        await bench.begin_note(op, table, addr, wdata)
+        await ClockCycles(dut.clk, 4)
+        await FallingEdge(dut.clk)
+        dut.note_busy.value = 0
+        assert not any(holds_since(trace, start)), f"{name}: {case} was held"
+    log(dut, f"{name}: {len(harmless)} harmless commands ran beside the check")
+
+    # Spoiling commands wait from the cycle they are announced, and are not counted as RETRY
+    for case, op, table, addr, wdata in spoiling[:-1]:
+        start = bench.env.cycle + 1
+        await bench.begin_note(op, table, addr, wdata)
+        await ClockCycles(dut.clk, 20)
+        samples = [sample for sample in trace if sample["cycle"] >= start]
+        assert samples[0]["valid"] == 1, f"{name}: {case} announced late"
+        assert all(sample["hold"] for sample in samples), f"{name}: {case} not held in every cycle"
+        await FallingEdge(dut.clk)
+        dut.note_busy.value = 0
+        await ClockCycles(dut.clk, 2)
+        assert not trace[-1]["hold"], f"{name}: hold stayed after {case} ended"
+    log(dut, f"{name}: {len(spoiling) - 1} spoiling commands held while the check was offered")
+
+    # The last one is held through the bank's answer and let go in the cycle after it
+    case, op, table, addr, wdata = spoiling[-1]
+    await bench.begin_note(op, table, addr, wdata)
+    await ClockCycles(dut.clk, 3)
+    bench.env.fix_latency = (25, 25)
+    bench.env.held["until"] = bench.env.cycle + 2
+    await bench.wait_for(lambda: int(dut.fix_done_valid.value), WATCHDOG, f"{name}: answer of the check")
+    await ClockCycles(dut.clk, 3)
+    answer = [index for index, sample in enumerate(trace) if sample["done"]][-1]
+    assert trace[answer]["hold"] == 1, f"{name}: {case} let go before the check was applied"
+    assert trace[answer + 1]["hold"] == 0, f"{name}: {case} still held after the check was applied"
+    taken = [fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK and fix["basket"] == target][-1]
+    assert all(sample["hold"] for sample in trace if taken["cycle"] <= sample["cycle"] <= trace[answer]["cycle"]), \
+        f"{name}: {case} let go while the bank held the check"
+    log(dut, f"{name}: {case} held {trace[answer]['cycle'] - taken['cycle']} cycles after the bank took the "
+             f"check, let go the cycle after its answer")
+    await FallingEdge(dut.clk)
+    dut.note_busy.value = 0
+    bench.env.fix_latency = (2, 5)
+    watcher.cancel()
+    after = bench.counts()
+    assert after[EV_RETRY] == counts[EV_RETRY], f"{name}: a held command counted RETRY"
+    return after
+
+
+@cocotb.test()
+async def test_table_note_hold(dut):
+    """A spoiling command announced after the check is sent is held until the check is applied; others run."""
+    bench = await setup(dut, 24)
+    await bench.bring_up()
+    target = 4
+    dut.scrub_enable.value = 1
+    counts = bench.counts()
+    after = await held_check(bench, target, 0, "scrub pass")
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
+    outcomes = after[EV_PASS] + after[EV_CORRECT] - counts[EV_PASS] - counts[EV_CORRECT]
+    assert outcomes == target + 1, f"{outcomes} passes counted for baskets 0 to {target}"
+    assert after[EV_CORRECT] == 0, f"after the held commands {after}"
+    bench.check_rows(range(POPULATED), "after the held commands")
+
+    # A rebuild's check holds them in the same way
+    if bench.shadow:
+        await bench.pulse_swap()
+        await held_check(bench, 2, 1, "rebuild")
+        await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
+        await ClockCycles(dut.clk, 2)
+        counts = bench.counts()
+        assert counts[EV_SWAP] == 1 and counts[EV_RETRY] == 0, f"after the swap {counts}"
+        assert all(bench.read_set_sel()), "a basket stayed on set 0"
+        bench.check_rows(range(POPULATED), "after the held rebuild")
+
+
+@cocotb.test()
+async def test_table_note_at_check(dut):
+    """A spoiling command announced around the cycle the check is sent either aborts the pass or is held."""
+    bench = await setup(dut, 25)
+    await bench.bring_up()
+    trace = []
+    cocotb.start_soon(watch_hold(bench, trace))
+    dut.scrub_enable.value = 1
+    await bench.hold_pass(2)
+    results = {"aborted": 0, "held": 0}
+    for offset in range(40):
+        await bench.wait_for(lambda: int(dut.pass_open.value) and not bench.env.fix_waiting, WATCHDOG,
+                             "open pass")
+        await ClockCycles(dut.clk, 10)
+        target = bench.status()["basket"]
+        counts = bench.counts()
+        outcomes = bench.outcomes()
+        checks = len([fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK])
+
+        # Let the barrier clear, then announce a row initialization of the basket a few cycles later
+        await FallingEdge(dut.clk)
+        bench.hold_barrier(False)
+        await ClockCycles(dut.clk, offset)
+        start = bench.env.cycle + 1
+        await bench.begin_note(HOST_WRITE, TBL_BASKET_INIT, target)
+        await bench.wait_for(lambda: bench.outcomes() > outcomes, WATCHDOG, "end of the pass")
+        await ClockCycles(dut.clk, 2)
+        after = bench.counts()
+        aborted = after[EV_RETRY] > counts[EV_RETRY]
+        checked = len([fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK]) > checks
+        held = any(holds_since(trace, start))
+        late = not [sample for sample in trace if sample["cycle"] >= start][0]["open"]
+        if late:
+            assert checked and not held, f"offset {offset}: a command after the pass was held"
+            log(dut, f"offset {offset}: basket {target} closed before the command, sweep done")
+            await FallingEdge(dut.clk)
+            dut.note_busy.value = 0
+            break
+        assert aborted != checked, f"offset {offset}: aborted {aborted}, checked {checked}"
+        assert held == checked, f"offset {offset}: checked {checked} but held {held}"
+        if checked:
+            samples = [sample for sample in trace if sample["cycle"] >= start]
+            assert samples[0]["hold"], f"offset {offset}: the command was not held from its announcement"
+        results["held" if held else "aborted"] += 1
+        log(dut, f"offset {offset}: basket {target} {'held the command' if held else 'aborted'}")
+
+        # Hold the next pass at its barrier, letting an aborted one settle and open again first
+        await FallingEdge(dut.clk)
+        dut.note_busy.value = 0
+        if aborted:
+            await bench.wait_for(lambda: int(dut.pass_open.value), WATCHDOG, "retry open")
+        bench.hold_barrier(True)
+    dut.scrub_enable.value = 0
+    assert results["aborted"] and results["held"], f"the offsets did not reach both sides {results}"
+    bench.hold_barrier(False)
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
+    bench.env.check_clean()
 
 
 @cocotb.test()
