@@ -881,13 +881,16 @@ The following table commands spoil a pass of basket ``B``: a write to ``B``'s en
 tables of the set being read, a write to a membership list row with an entry for ``B``, an initialization of ``B``'s
 row, and every leg configuration write, symbol insert or delete and indirection table write, because these can move a
 leg. A pass does not open while such a command is in progress. One accepted while the pass is open, up to the moment
-its check is sent, aborts it. An aborted pass counts ``RETRY`` and changes nothing in the row. A spoiling command
-written after the check has been sent is held, with ``BUSY`` set, until the bank has applied the check, and only then
-runs. The check carries values read before the command, so it would otherwise write them over the command's effect.
-The held command then completes as usual, and the pass counts ``PASS`` or ``CORRECT`` as if the command had come
-after it. The scrubber then waits
+its check is sent, aborts it. An aborted pass counts ``RETRY`` and changes nothing in the row. The scrubber then waits
 for one drain barrier and starts a new pass of the same basket. A pass that ends for ``ORDER`` waits for a drain barrier
 in the same way before the next basket.
+
+A spoiling command written after the check has been sent is held, with ``BUSY`` set, until the bank has applied the
+check, and only then runs. The check carries values read before the command, so it would otherwise write them over the
+command's effect. The held command then completes as usual, and the pass counts ``PASS`` or ``CORRECT`` as if the
+command had come after it. The command reaches its table in the cycle after the bank answers the check. The hold is
+under 10 cycles unless the resolver stalls the bank, and it counts toward the table command timeout. Commands that
+spoil no pass in progress, reads among them, are never held.
 
 A read takes a free slot of its slice's leg pipeline, or a forced one after waiting 15 cycles, and needs no room in the
 walk queue. Reads of a pass go to one slice at a time, in list order. With traffic at the line rate of the performance
