@@ -622,7 +622,8 @@ async def watch_hold(bench, trace):
         await ReadOnly()
         trace.append({"cycle": bench.env.cycle, "hold": int(dut.note_hold.value),
                       "valid": int(dut.note_cmd_valid.value), "busy": int(dut.note_busy.value),
-                      "done": int(dut.fix_done_valid.value), "open": int(dut.pass_open.value)})
+                      "done": int(dut.fix_done_valid.value), "open": int(dut.pass_open.value),
+                      "basket": bench.status()["basket"]})
 
 
 def holds_since(trace, cycle):
@@ -755,7 +756,8 @@ async def test_table_note_at_check(dut):
         aborted = after[EV_RETRY] > counts[EV_RETRY]
         checked = len([fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK]) > checks
         held = any(holds_since(trace, start))
-        late = not [sample for sample in trace if sample["cycle"] >= start][0]["open"]
+        first = [sample for sample in trace if sample["cycle"] >= start][0]
+        late = not first["open"] or first["basket"] != target
         if late:
             assert checked and not held, f"offset {offset}: a command after the pass was held"
             log(dut, f"offset {offset}: basket {target} closed before the command, sweep done")
