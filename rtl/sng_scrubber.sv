@@ -370,6 +370,10 @@ module sng_scrubber
   logic                 note_hit_held;
   logic                 check_sent;
   host_req_t            held_cmd_q;
+  host_req_t            note_now;
+  logic          [15:0] word_end;
+  logic                 hold_next;
+  logic                 hold_q;
 
   function automatic logic spoils_pass(input host_req_t cmd, input logic [BASKET_W-1:0] basket,
                                        input logic [0:0] set, input logic [15:0] first,
@@ -412,7 +416,7 @@ module sng_scrubber
   assign word_now = scrub_basket_t'(basket_rd_data[set_q]);
   always_comb begin
     range_first = 16'(basket_word_q.first);
-    range_end   = 16'(basket_word_q.first) + 16'(basket_word_q.count);
+    range_end   = word_end;
     if (state_q == ST_WORD_DATA) begin
       range_first = 16'(word_now.first);
       range_end   = 16'(word_now.first) + 16'(word_now.count);
@@ -428,9 +432,24 @@ module sng_scrubber
 
   // Hold a spoiling command while the check is out
   // The check carries values read before the command, so the command waits until the bank has applied it. One
-  // announced in the cycle the check is sent still aborts the pass.
+  // announced in the cycle the check is sent still aborts the pass. The verdict is registered and matched against
+  // the stored word rather than the memory output, to keep the basket memory and the note inputs off the output.
   assign check_sent = ((state_q == ST_SEND) || (state_q == ST_WAIT)) && (fix_q.op == FIX_CHECK);
-  assign note.hold = rst_n && check_sent && (note_hit_new || (note_hit_held && !note.cmd_valid));
+  assign note_now = note.cmd_valid ? note.cmd : held_cmd_q;
+  assign word_end = 16'(basket_word_q.first) + 16'(basket_word_q.count);
+  assign hold_next = check_sent && !fix_answer && (note.cmd_valid || note.busy) && spoils_pass(
+      note_now, basket_q, set_q, 16'(basket_word_q.first), word_end
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_next;
+    end
+  end
+
+  assign note.hold = hold_q;
 
   always_ff @(posedge clk) begin
     if (note.cmd_valid) begin

@@ -35,9 +35,10 @@ module sng_scrubber_builds
     input  leg_view_t [BUILDS-1:0][SLICES-1:0]             leg_rsp,
 
     // Table notes
-    input logic      [BUILDS-1:0] note_cmd_valid,
-    input host_req_t [BUILDS-1:0] note_cmd,
-    input logic      [BUILDS-1:0] note_busy,
+    input  logic      [BUILDS-1:0] note_cmd_valid,
+    input  host_req_t [BUILDS-1:0] note_cmd,
+    input  logic      [BUILDS-1:0] note_busy,
+    output logic      [BUILDS-1:0] note_hold,
 
     // Weight sets
     output logic [BUILDS-1:0][BASKETS-1:0] set_sel,
@@ -114,6 +115,7 @@ module sng_scrubber_builds
     assign note_if.cmd_valid     = note_cmd_valid[build];
     assign note_if.cmd           = note_cmd[build];
     assign note_if.busy          = note_busy[build];
+    assign note_hold[build]      = note_if.hold;
 
     assign host_if.req_valid     = host_req_valid[build];
     assign host_if.req           = host_req[build];

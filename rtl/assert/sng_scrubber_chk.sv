@@ -111,14 +111,17 @@ module sng_scrubber_chk
   a_check_after_barrier :
   assert property ($rose(fix_valid) && (fix.op == FIX_CHECK) |-> $past(barrier_clear));
 
-  // Spoiling commands: before the check is sent they abort the pass, after it they wait for its answer
+  // Spoiling commands: before the check is sent they abort the pass, after it they are held until it is answered
+  // The hold is registered, so it follows the command and the answer by one cycle.
   logic check_out;
   logic spoils_now;
+  logic hold_due;
   logic window_q;
   logic spoiled_q;
 
   assign check_out  = (fix.op == FIX_CHECK) && (fix_valid || fix_waiting_q);
   assign spoils_now = note_spoils_new || (note_spoils_held && !note_valid);
+  assign hold_due   = check_out && !fix_answer && spoils_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,13 +136,13 @@ module sng_scrubber_chk
   a_no_check_after_spoil :
   assert property ($rose(fix_valid) && (fix.op == FIX_CHECK) |-> !spoiled_q);
   a_spoil_held_in_check :
-  assert property (check_out && note_busy && spoils_now |-> note_hold);
+  assert property (hold_due |=> note_hold);
   a_hold_only_in_check :
-  assert property (note_hold |-> check_out && note_busy && spoils_now);
+  assert property (note_hold |-> $past(hold_due));
   a_hold_until_answer :
-  assert property (note_hold && !fix_answer && !note_valid |=> note_hold || !note_busy);
+  assert property (note_hold && note_busy && !note_valid && !fix_answer |=> note_hold);
   a_hold_ends_after_answer :
-  assert property (note_hold && fix_answer |=> !note_hold);
+  assert property (check_out && fix_answer |=> !note_hold);
 
   // The slices see the pass open from the open's answer to the close's answer
   a_open_after_answer :
