@@ -53,6 +53,8 @@ module sng_table_window
 
   typedef enum logic [2:0] {
     WINDOW_IDLE,
+    WINDOW_ANNOUNCE,
+    WINDOW_VERDICT,
     WINDOW_HOST_REQ,
     WINDOW_HOST_RSP,
     WINDOW_BG_REQ,
@@ -70,13 +72,13 @@ module sng_table_window
   tbl_cmd_t                          cmd_next;
   route_t                            route;
   logic          [  HOST_PORT_W-1:0] port;
+  logic                              to_bank;
   logic                              accept;
   logic          [  TBL_TIMER_W-1:0] timer;
   logic                              timer_expired;
+  logic                              timer_paused;
   logic          [  BG_SETTLE_W-1:0] settle;
   logic                              host_ready;
-  logic                              host_offer;
-  logic                              bg_offer;
   logic                              host_answer;
   logic                              bg_answer;
   host_rsp_t                         host_answer_word;
@@ -162,13 +164,15 @@ module sng_table_window
   // Command and data registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd  <= '0;
-      data <= '0;
-      port <= '0;
+      cmd     <= '0;
+      data    <= '0;
+      port    <= '0;
+      to_bank <= 1'b0;
     end else begin
       if (accept) begin
-        cmd  <= cmd_next;
-        port <= route.port;
+        cmd     <= cmd_next;
+        port    <= route.port;
+        to_bank <= route.background;
       end
 
       if (data_write && !busy) begin
@@ -199,7 +203,7 @@ module sng_table_window
       settle  <= '0;
     end else begin
       done <= 1'b0;
-      if (state != WINDOW_IDLE) begin
+      if ((state != WINDOW_IDLE) && !timer_paused) begin
         timer <= timer + 1'b1;
       end
 
@@ -216,8 +220,16 @@ module sng_table_window
             timer   <= '0;
             done    <= !route.legal;
             if (route.legal) begin
-              state <= route.background ? WINDOW_BG_REQ : WINDOW_HOST_REQ;
+              state <= WINDOW_ANNOUNCE;
             end
+          end
+        end
+        WINDOW_ANNOUNCE: begin
+          state <= WINDOW_VERDICT;
+        end
+        WINDOW_VERDICT: begin
+          if (!note_hold) begin
+            state <= to_bank ? WINDOW_BG_REQ : WINDOW_HOST_REQ;
           end
         end
         WINDOW_HOST_REQ, WINDOW_HOST_RSP: begin
@@ -233,7 +245,7 @@ module sng_table_window
           if (bg_answer) begin
             done  <= 1'b1;
             state <= WINDOW_IDLE;
-          end else if (bg_offer && bg_req_ready) begin
+          end else if ((state == WINDOW_BG_REQ) && bg_req_ready) begin
             settle <= '0;
             state  <= (cmd.op == HOST_READ) ? WINDOW_BG_RSP : WINDOW_BG_SETTLE;
           end
@@ -261,9 +273,9 @@ module sng_table_window
     end
   end
 
-  // Keep a command that the scrubber holds from its unit, with BUSY still set
-  assign host_offer = (state == WINDOW_HOST_REQ) && !note_hold;
-  assign bg_offer   = (state == WINDOW_BG_REQ) && !note_hold;
+  // Leave the fixed announce and verdict cycles off the timer
+  // A request then stands the full limit, while the cycles of a scrub hold still count toward it.
+  assign timer_paused = (state == WINDOW_ANNOUNCE) || ((state == WINDOW_VERDICT) && !note_hold);
 
   // Unit ports
   always_comb begin
@@ -271,9 +283,9 @@ module sng_table_window
     host_answer = 1'b0;
     host_answer_word = '0;
     for (int unsigned index = 0; index < HOST_PORTS; index++) begin
-      host_req_valid[index] = host_offer && (port == HOST_PORT_W'(index));
+      host_req_valid[index] = (state == WINDOW_HOST_REQ) && (port == HOST_PORT_W'(index));
       if (port == HOST_PORT_W'(index)) begin
-        host_ready = host_offer && host_req_ready[index];
+        host_ready = (state == WINDOW_HOST_REQ) && host_req_ready[index];
         host_answer = ((state == WINDOW_HOST_RSP) || host_ready) && host_rsp_valid[index];
         host_answer_word = host_rsp[index];
       end
@@ -283,6 +295,7 @@ module sng_table_window
   assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data};
 
   // Announce every started command a cycle after it is taken, once the registers hold it
+  // The scrubber's verdict on it arrives a cycle later, and the command waits in WINDOW_VERDICT while it is held.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       note_valid <= 1'b0;
@@ -297,9 +310,9 @@ module sng_table_window
   // Bank background port
   assign basket = cmd.addr[BASKET_W-1:0];
   assign view = cmd.addr[BASKET_VIEW_LSB+:BASKET_VIEW_W];
-  assign bg_req_valid = bg_offer;
+  assign bg_req_valid = (state == WINDOW_BG_REQ);
   assign bg_answer = (cmd.op == HOST_READ) && bg_rsp_valid
-      && ((state == WINDOW_BG_RSP) || (bg_offer && bg_req_ready));
+      && ((state == WINDOW_BG_RSP) || ((state == WINDOW_BG_REQ) && bg_req_ready));
   assign bg_bank = basket_bank(basket);
   assign bg_req = '{
           op: (cmd.op == HOST_READ) ? BG_READ : BG_INIT,

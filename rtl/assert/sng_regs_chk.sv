@@ -161,11 +161,30 @@ module sng_regs_chk
   a_note_stable :
   assert property (note_busy |-> $stable(note_cmd) || !$past(note_busy));
 
-  // A command held for a scrub check stays busy and reaches no unit, then is offered once released
+  // Scrub holds: every request waits for the verdict a cycle after its announcement, and a held one stays busy
+  logic sent;
+  logic verdict_q;
+
+  assign sent = (|host_req_valid) || bg_req_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_q <= 1'b0;
+    end else if (note_valid) begin
+      verdict_q <= 1'b1;
+    end else if (sent || !note_busy) begin
+      verdict_q <= 1'b0;
+    end
+  end
+
+  a_announced_not_sent :
+  assert property (note_valid |-> !sent);
+  a_sent_after_verdict :
+  assert property (sent && !$past(sent) |-> $past(verdict_q && !note_hold));
   a_held_not_sent :
-  assert property (note_hold && note_busy |-> !(|host_req_valid) && !bg_req_valid);
+  assert property (verdict_q && !sent && note_hold |=> !sent);
   a_held_then_sent :
-  assert property (note_hold && note_busy ##1 !note_hold && note_busy |-> (|host_req_valid) || bg_req_valid);
+  assert property (verdict_q && !sent && !note_hold |=> sent || !note_busy);
 
 endmodule
 

@@ -10,7 +10,7 @@ module sng_table_window_cov
     input tbl_cmd_t cmd,
     input logic     error,
     input logic     timeout,
-    input logic     busy,
+    input logic     waiting,
     input logic     hold,
     input logic     sent
 );
@@ -64,7 +64,7 @@ module sng_table_window_cov
 
   // Command held for a scrub check, then sent
   c_held_then_sent :
-  cover property (@(posedge clk) disable iff (!rst_n) busy && hold ##1 !hold && sent);
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && hold ##1 waiting && !hold ##1 sent);
 
 endmodule
 
@@ -75,7 +75,7 @@ bind sng_table_window sng_table_window_cov u_cov (
     .cmd    (cmd),
     .error  (error),
     .timeout(timeout),
-    .busy   (busy),
+    .waiting(state == WINDOW_VERDICT),
     .hold   (note_hold),
     .sent   ((|host_req_valid) || bg_req_valid)
 );
