@@ -1046,7 +1046,8 @@ async def test_table_hold(dut):
             await RisingEdge(dut.clk)
             await ReadOnly()
             trace.append((int(dut.note_hold.value), int(dut.note_busy.value),
-                          int(dut.host_req_valid.value) != 0 or int(dut.bg_req_valid.value) != 0))
+                          int(dut.host_req_valid.value) != 0 or int(dut.bg_req_valid.value) != 0,
+                          int(dut.note_valid.value)))
 
     cocotb.start_soon(watch())
     held_cycles = 150
@@ -1064,7 +1065,7 @@ async def test_table_hold(dut):
         status, _ = await read(axil, status_address)
         assert status & regs.TBL_BUSY, f"{table}: BUSY clear while the command is held"
         assert len(units.seen) == unit_takes and len(bank.seen) == bank_takes, f"{table}: reached its table while held"
-        assert not any(sent for _, _, sent in trace[start_index:]), f"{table}: offered to its table while held"
+        assert not any(sample[2] for sample in trace[start_index:]), f"{table}: offered to its table while held"
 
         # Drop the hold, then the command is offered in the next cycle and ends as usual
         await FallingEdge(dut.clk)
@@ -1085,13 +1086,18 @@ async def test_table_hold(dut):
             assert units.seen[-1][1:] == (op, regs.TABLES[table], addr, word), f"{table}: wrong request after the hold"
         dut._log.info("%s op %d held %d cycles, then sent and completed", table, op, held_cycles)
 
-    # Without the hold a command is sent as it is announced
+    # Without the hold a command is sent two cycles after its announcement, once the verdict has been registered
     unit_takes = len(units.seen)
     start_index = len(trace)
     status = await command(axil, watchdog, "LEG_CONFIG", regs.OP_READ, 0, 40)
     assert status & (regs.TBL_ERROR | regs.TBL_TIMEOUT) == 0 and len(units.seen) == unit_takes + 1
-    assert not any(hold for hold, _, _ in trace[start_index:])
-    dut._log.info("a command without the hold was sent at once")
+    window = trace[start_index:]
+    assert not any(sample[0] for sample in window)
+    announced = [index for index, sample in enumerate(window) if sample[3]]
+    offered = [index for index, sample in enumerate(window) if sample[2]]
+    assert len(announced) == 1 and offered, f"announced at {announced}, offered at {offered}"
+    assert offered[0] - announced[0] == 2, f"offered {offered[0] - announced[0]} cycles after the announcement"
+    dut._log.info("a command without the hold was sent two cycles after its announcement")
 
     # A hold past the time limit ends the command with TIMEOUT, and the table is never reached
     unit_takes = len(units.seen)

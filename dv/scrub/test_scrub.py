@@ -659,14 +659,15 @@ async def held_check(bench, target, weight_set, name):
         assert not any(holds_since(trace, start)), f"{name}: {case} was held"
     log(dut, f"{name}: {len(harmless)} harmless commands ran beside the check")
 
-    # Spoiling commands wait from the cycle they are announced, and are not counted as RETRY
+    # Spoiling commands are held from the cycle after their announcement, and are not counted as RETRY
     for case, op, table, addr, wdata in spoiling[:-1]:
         start = bench.env.cycle + 1
         await bench.begin_note(op, table, addr, wdata)
         await ClockCycles(dut.clk, 20)
         samples = [sample for sample in trace if sample["cycle"] >= start]
         assert samples[0]["valid"] == 1, f"{name}: {case} announced late"
-        assert all(sample["hold"] for sample in samples), f"{name}: {case} not held in every cycle"
+        assert not samples[0]["hold"], f"{name}: hold raised before {case} was registered"
+        assert all(sample["hold"] for sample in samples[1:]), f"{name}: {case} not held in every cycle"
         await FallingEdge(dut.clk)
         dut.note_busy.value = 0
         await ClockCycles(dut.clk, 2)
@@ -757,10 +758,10 @@ async def test_table_note_at_check(dut):
         checked = len([fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK]) > checks
         held = any(holds_since(trace, start))
         first = [sample for sample in trace if sample["cycle"] >= start][0]
-        late = not first["open"] or first["basket"] != target
+        late = not first["open"] or first["basket"] != target or first["done"]
         if late:
-            assert checked and not held, f"offset {offset}: a command after the pass was held"
-            log(dut, f"offset {offset}: basket {target} closed before the command, sweep done")
+            assert checked and not held, f"offset {offset}: a command after the check was applied was held"
+            log(dut, f"offset {offset}: check of basket {target} applied by the command, sweep done")
             await FallingEdge(dut.clk)
             dut.note_busy.value = 0
             break
@@ -768,7 +769,10 @@ async def test_table_note_at_check(dut):
         assert held == checked, f"offset {offset}: checked {checked} but held {held}"
         if checked:
             samples = [sample for sample in trace if sample["cycle"] >= start]
-            assert samples[0]["hold"], f"offset {offset}: the command was not held from its announcement"
+            answer = [index for index, sample in enumerate(samples) if sample["done"]][0]
+            assert all(sample["hold"] for sample in samples[1:answer + 1]), \
+                f"offset {offset}: the command was not held from its announcement to the check's answer"
+            assert not samples[answer + 1]["hold"], f"offset {offset}: the hold stayed after the check's answer"
         results["held" if held else "aborted"] += 1
         log(dut, f"offset {offset}: basket {target} {'held the command' if held else 'aborted'}")
 
