@@ -888,9 +888,11 @@ in the same way before the next basket.
 A spoiling command written after the check has been sent is held, with ``BUSY`` set, until the bank has applied the
 check, and only then runs. The check carries values read before the command, so it would otherwise write them over the
 command's effect. The held command then completes as usual, and the pass counts ``PASS`` or ``CORRECT`` as if the
-command had come after it. The command reaches its table in the cycle after the bank answers the check. The hold is
-under 10 cycles unless the resolver stalls the bank, and it counts toward the table command timeout. Commands that
-spoil no pass in progress, reads among them, are never held.
+command had come after it. The scrubber decides on each command in the cycle it is announced (see Table window) and
+gives its verdict in the next cycle. A command announced up to and including the cycle in which the check is sent aborts
+the pass, and one announced later, before the bank answers the check, is held. The held command reaches its table two
+cycles after the bank answers the check. The hold is under 10 cycles unless the resolver stalls the bank, and it counts
+toward the table command timeout. Commands that spoil no pass in progress, reads among them, are never held.
 
 A read takes a free slot of its slice's leg pipeline, or a forced one after waiting 15 cycles, and needs no room in the
 walk queue. Reads of a pass go to one slice at a time, in list order. With traffic at the line rate of the performance
@@ -1182,14 +1184,20 @@ and then write ``TBL_CMD``. To read one, write ``TBL_CMD`` and read ``TBL_DATA``
 insert or delete loads ``TBL_DATA`` with the response word, and a write leaves it unchanged. Word bits that a table
 does not define must be written as 0 and read as 0.
 
+A command that is accepted reaches its table three cycles after the ``TBL_CMD`` write, unless the scrubber holds it
+(see Scrubber and weight swap). The command is announced to the scrubber in the cycle after the write, and the window
+waits one more cycle for the scrubber's verdict before it sends the command.
+
 ``BUSY`` is set from the ``TBL_CMD`` write until the command completes, and also while ``INIT_DONE`` is clear. A
 ``TBL_CMD`` write while busy is ignored and sets ``IGNORED``, and ``TBL_DATA`` writes while busy are ignored too. Each
 accepted command clears ``ERROR``, ``IGNORED`` and ``TIMEOUT``. ``ERROR`` is set when the table refuses the command,
-when the table code or the operation is not listed below, or when the address is past the end of the table, and in
-the last three cases no table is touched. A command that gets no answer within 8,192 cycles ends with ``TIMEOUT`` and
-``ERROR``. The slowest answer of any table, a symbol table insert of 32 moves under a lookup in every cycle (4,292
-cycles, see Symbol lookup), stays well inside this limit even with the longest wait at a bank's background port (about
-130 cycles, see Basket rows) added. ``SLICE`` selects the slice for the per-slice tables and is ignored by the others.
+when the table code or the operation is not listed below, or when the address is past the end of the table, and in the
+last three cases no table is touched. A command that gets no answer within 8,192 cycles ends with ``TIMEOUT`` and
+``ERROR``. These cycles are counted from the first cycle that the command is offered to its table, plus any cycles in
+which the scrubber holds it. The slowest answer of any table, a symbol table insert of 32 moves under a lookup in every
+cycle (4,292 cycles, see Symbol lookup), stays well inside this limit even with the longest wait at a bank's background
+port (about 130 cycles, see Basket rows) added. ``SLICE`` selects the slice for the per-slice tables and is ignored by
+the others.
 
 .. list-table::
    :header-rows: 1
