@@ -44,7 +44,8 @@ module sng_table_window
     // Commands seen by the scrubber
     output logic      note_valid,
     output host_req_t note_cmd,
-    output logic      note_busy
+    output logic      note_busy,
+    input  logic      note_hold
 );
 
   localparam int unsigned BG_SETTLE_CYCLES = 8;
@@ -52,6 +53,8 @@ module sng_table_window
 
   typedef enum logic [2:0] {
     WINDOW_IDLE,
+    WINDOW_ANNOUNCE,
+    WINDOW_VERDICT,
     WINDOW_HOST_REQ,
     WINDOW_HOST_RSP,
     WINDOW_BG_REQ,
@@ -69,9 +72,11 @@ module sng_table_window
   tbl_cmd_t                          cmd_next;
   route_t                            route;
   logic          [  HOST_PORT_W-1:0] port;
+  logic                              to_bank;
   logic                              accept;
   logic          [  TBL_TIMER_W-1:0] timer;
   logic                              timer_expired;
+  logic                              timer_paused;
   logic          [  BG_SETTLE_W-1:0] settle;
   logic                              host_ready;
   logic                              host_answer;
@@ -159,13 +164,15 @@ module sng_table_window
   // Command and data registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd  <= '0;
-      data <= '0;
-      port <= '0;
+      cmd     <= '0;
+      data    <= '0;
+      port    <= '0;
+      to_bank <= 1'b0;
     end else begin
       if (accept) begin
-        cmd  <= cmd_next;
-        port <= route.port;
+        cmd     <= cmd_next;
+        port    <= route.port;
+        to_bank <= route.background;
       end
 
       if (data_write && !busy) begin
@@ -196,7 +203,7 @@ module sng_table_window
       settle  <= '0;
     end else begin
       done <= 1'b0;
-      if (state != WINDOW_IDLE) begin
+      if ((state != WINDOW_IDLE) && !timer_paused) begin
         timer <= timer + 1'b1;
       end
 
@@ -213,8 +220,16 @@ module sng_table_window
             timer   <= '0;
             done    <= !route.legal;
             if (route.legal) begin
-              state <= route.background ? WINDOW_BG_REQ : WINDOW_HOST_REQ;
+              state <= WINDOW_ANNOUNCE;
             end
+          end
+        end
+        WINDOW_ANNOUNCE: begin
+          state <= WINDOW_VERDICT;
+        end
+        WINDOW_VERDICT: begin
+          if (!note_hold) begin
+            state <= to_bank ? WINDOW_BG_REQ : WINDOW_HOST_REQ;
           end
         end
         WINDOW_HOST_REQ, WINDOW_HOST_RSP: begin
@@ -258,6 +273,10 @@ module sng_table_window
     end
   end
 
+  // Leave the fixed announce and verdict cycles off the timer
+  // A request then stands the full limit, while the cycles of a scrub hold still count toward it.
+  assign timer_paused = (state == WINDOW_ANNOUNCE) || ((state == WINDOW_VERDICT) && !note_hold);
+
   // Unit ports
   always_comb begin
     host_ready = 1'b0;
@@ -276,6 +295,7 @@ module sng_table_window
   assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data};
 
   // Announce every started command a cycle after it is taken, once the registers hold it
+  // The scrubber's verdict on it arrives a cycle later, and the command waits in WINDOW_VERDICT while it is held.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       note_valid <= 1'b0;

@@ -30,6 +30,8 @@ module sng_regs_chk
     input logic                       note_valid,
     input host_req_t                  note_cmd,
     input logic                       note_busy,
+    input logic                       note_hold,
+    input logic                       bg_req_valid,
     input logic                       init_done
 );
 
@@ -159,6 +161,31 @@ module sng_regs_chk
   a_note_stable :
   assert property (note_busy |-> $stable(note_cmd) || !$past(note_busy));
 
+  // Scrub holds: every request waits for the verdict a cycle after its announcement, and a held one stays busy
+  logic sent;
+  logic verdict_q;
+
+  assign sent = (|host_req_valid) || bg_req_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_q <= 1'b0;
+    end else if (note_valid) begin
+      verdict_q <= 1'b1;
+    end else if (sent || !note_busy) begin
+      verdict_q <= 1'b0;
+    end
+  end
+
+  a_announced_not_sent :
+  assert property (note_valid |-> !sent);
+  a_sent_after_verdict :
+  assert property (sent && !$past(sent) |-> $past(verdict_q && !note_hold));
+  a_held_not_sent :
+  assert property (verdict_q && !sent && note_hold |=> !sent);
+  a_held_then_sent :
+  assert property (verdict_q && !sent && !note_hold |=> sent || !note_busy);
+
 endmodule
 
 bind sng_regs sng_regs_chk u_sng_regs_chk (
@@ -188,5 +215,7 @@ bind sng_regs sng_regs_chk u_sng_regs_chk (
     .note_valid    (table_note.cmd_valid),
     .note_cmd      (table_note.cmd),
     .note_busy     (table_note.busy),
+    .note_hold     (table_note.hold),
+    .bg_req_valid  (basket_bg.req_valid),
     .init_done     (init_done)
 );
