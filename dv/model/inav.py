@@ -184,6 +184,15 @@ class InavModel:
         for name in ("coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask"):
             setattr(basket, name, expected[name])
 
+    def initialize(self, number, cash, bad_critical, rebuilding=False):
+        """A basket row initialization: NAV at the cash, coverage and the ETF fields 0, arming kept."""
+        basket = self.tables.baskets[number]
+        basket.nav_bid = basket.nav_ask = cash
+        basket.bad_critical = bad_critical
+        basket.rebuilding = rebuilding
+        for name in ("coverage", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask"):
+            setattr(basket, name, 0)
+
     # Tracker
     def _run_tracker(self):
         progress = True

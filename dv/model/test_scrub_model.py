@@ -132,3 +132,24 @@ def test_recompute_without_etf_entry():
     assert recompute([], -5, legs) == {"nav_bid": (-5) & ((1 << 80) - 1), "nav_ask": (-5) & ((1 << 80) - 1),
                                        "coverage": 0, "bad_critical": 0, "etf_scaled_bid": 0,
                                        "etf_scaled_ask": 0, "etf_raw_bid": 0, "etf_raw_ask": 0}
+
+
+
+def test_initialized_row_takes_later_walks():
+    u, names, _ = shadow_universe(29)
+    model = InavModel(u.build_tables(), u.filters)
+    number = sorted(u.baskets)[0]
+    name, weight, _ = u.baskets[number].members[0]
+    wire = u.frame(0, [u.quote(name, P, P + 100)])
+    model.frame(0, wire.data, wire.mac_error)
+    armed = list(model.tables.baskets[number].armed)
+    model.initialize(number, 77, 3)
+    zeros = dict.fromkeys(FIELDS, 0)
+    assert running_fields(model, number) == {**zeros, "nav_bid": 77, "nav_ask": 77, "bad_critical": 3}
+    assert model.tables.baskets[number].armed == armed
+
+    # Move the leg's quote by 10 and expect the change on top of the initialized row
+    wire = u.frame(0, [u.quote(name, P + 10, P + 110)])
+    model.frame(0, wire.data, wire.mac_error)
+    fields = running_fields(model, number)
+    assert (fields["nav_bid"], fields["nav_ask"]) == ((77 + 10 * weight) % (1 << 80), (77 + 10 * weight) % (1 << 80))
