@@ -52,6 +52,12 @@ Missed targets and checks not run
   tests therefore keep a burst to 100 or 120 events, and each probe first checks that no frame was killed for
   overflow.
 
+- The tests of ``top_scrub_window`` write each spoiling table command at the first cycle after the release of the
+  held trigger at which the command no longer aborts the pass (nine cycles after the release). With the bank
+  otherwise idle, the check is applied there before a ``BASKET_INIT`` reaches the row, so these tests also pass on
+  a design that does not hold the command. A check that is delayed in a busy or blocked bank, where a late
+  initialization would be written over, is not reached by them.
+
 Cover points not hit
 --------------------
 
