@@ -307,7 +307,8 @@ class WindowScrubEntryTest(ExactWindowTest):
     what = "SCRUB_LIST0 write"
 
     def command(self, attempt):
-        self.index = len(self.entries) // 2
+        self.index = next(index for index in range(len(self.entries) // 2, len(self.entries))
+                          if self.entries[index].leg >= EXTRA_LEG)
         entry = self.entries[self.index]
         assert entry.leg >= EXTRA_LEG, f"entry {self.index} is not one of the unpriced legs"
         self.written = scrub_entry_word(replace(entry, weight=entry.weight + 17 * (attempt + 1)))
