@@ -4,9 +4,12 @@ import itertools
 import random
 from dataclasses import replace
 
+import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.handle import Force, Release
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+from bank_types import FIX, FIX_ABORT, FIX_CHECK, FIX_DONE
 from bench import bit
 from env import cycle_now
 from model import BasketConfig, sorted_entries
@@ -36,6 +39,8 @@ LAST_OFFSET = 96
 SPARE_ROW = 5_000
 SPARE_LEG = 2_000
 TICK = 37
+BANKS = 8
+CHECK_STALL = 100
 
 
 def window_universe(seed):
@@ -55,13 +60,102 @@ def window_universe(seed):
     return u
 
 
+def fix_port(dut, bank):
+    # Prefer the interface instance of the top; fall back to the bank's own port
+    try:
+        port = dut.bank_fix[bank]
+        port.req_ready
+        return port
+    except (AttributeError, IndexError, TypeError):
+        return dut.g_bank[bank].u_bank.fix
+
+
+class CheckStall:
+    """Holds the check port of a basket's bank not ready for a number of cycles once that basket's check is offered.
+
+    Holding ready low is a legal stall of a valid/ready port. It stands for a bank whose update pipeline has stopped
+    on a full trigger queue, which the ports cannot bring about here, because the pass's drain barrier waits for
+    every trigger to leave before the check is sent. A check held past the background port's 64-cycle bound is
+    applied after a row initialization dispatched behind it.
+    """
+
+    def __init__(self, dut, basket, cycles):
+        self.clk = dut.clk
+        self.port = fix_port(dut, basket % BANKS)
+        self.basket = basket
+        self.cycles = cycles
+        self.task = None
+        self.forced = False
+
+    def start(self):
+        self.offered = self.released = self.applied = None
+        self.taken_while_held = False
+        self.task = cocotb.start_soon(self._run())
+
+    async def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+        if self.forced:
+            await FallingEdge(self.clk)
+            self.port.req_ready.value = Release()
+            self.forced = False
+
+    def _offer(self):
+        if bit(self.port.req_valid) != 1:
+            return None
+        fields = FIX.unpack(int(self.port.req.value))
+        return fields["op"] if fields["basket"] == self.basket else None
+
+    def _answered(self):
+        return bit(self.port.done_valid) == 1 and FIX_DONE.unpack(int(self.port.done.value))["op"] == FIX_CHECK
+
+    async def _run(self):
+        port = self.port
+
+        # Wait for the basket's check, and give up on an abort
+        while True:
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            offer = self._offer()
+            if offer == FIX_ABORT:
+                return
+            if offer == FIX_CHECK:
+                break
+        self.offered = cycle_now()
+
+        # Force ready low before the edge that would take the check
+        await FallingEdge(self.clk)
+        port.req_ready.value = Force(0)
+        self.forced = True
+        for _ in range(self.cycles):
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            if self._answered():
+                self.taken_while_held = True
+
+        # Release, then wait for the bank's answer
+        await FallingEdge(self.clk)
+        port.req_ready.value = Release()
+        self.forced = False
+        self.released = cycle_now()
+        while True:
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            if self._answered():
+                self.applied = cycle_now()
+                return
+
+
 class WindowTest(ScrubTest):
     """Holds the target's pass at its drain barrier behind a trigger, releases it and writes one spoiling command
-    a swept number of cycles later, one cycle more on each try, until a command no longer aborts the pass.
+    a swept number of cycles later, one cycle more on each try, until a command no longer aborts the pass. The
+    target's check is held at its bank for CHECK_STALL cycles on every try.
 
-    That command followed the check closely, so it must have been held until the check was applied. BUSY is seen
-    after the write, the pass's CORRECT is already counted when BUSY clears, the command's effect stands and the
-    target's row matches the model once drained, and again after a later tick.
+    The landing command was written while the check waited at the bank, so it must have been held until the check
+    was applied. BUSY is seen after the write, the command finishes after the bank has answered the check, the
+    pass's CORRECT is already counted when BUSY clears, the command's effect stands and the target's row matches
+    the model once drained, and again after a later tick.
     """
 
     shadow = False
@@ -69,7 +163,6 @@ class WindowTest(ScrubTest):
     idle_budget = 40_000
     seed = 7
     what = "command"
-    busy_visible = True
 
     # Command of each try
     async def setup_kind(self):
@@ -153,7 +246,8 @@ class WindowTest(ScrubTest):
         retry_before = await host.read(counter("RETRY"))
         correct_before = await host.read(counter("CORRECT"))
 
-        # Release the trigger, then write the command
+        # Stall the check at its bank, release the trigger, then write the command
+        self.stall.start()
         self.env.triggers.set_pause(None)
         released = cycle_now()
         if offset:
@@ -172,7 +266,8 @@ class WindowTest(ScrubTest):
                 break
             busy_seen = True
             assert polls < host.poll_limit, f"{self.what} still busy after {polls} status reads"
-        done = cycle_now() - released
+        finished = cycle_now()
+        done = finished - released
         correct_at_done = await host.read(counter("CORRECT"))
         retry_at_done = await host.read(counter("RETRY"))
         response = None
@@ -185,9 +280,15 @@ class WindowTest(ScrubTest):
         retries = await host.read(counter("RETRY")) - retry_before
         corrections = await host.read(counter("CORRECT")) - correct_before
         landed = retries == 0
+        stall = self.stall
+        await stall.stop()
         self.say(f"try {attempt + 1}: {self.what} written {written} cycles after the release, done at {done}, "
                  f"BUSY {'seen' if busy_seen else 'not seen'}, status {status:#x}; RETRY +{retries}, CORRECT "
                  f"+{corrections} (+{correct_at_done - correct_before} when done)")
+        if stall.offered is not None:
+            marks = [None if mark is None else mark - released for mark in (stall.offered, stall.released,
+                                                                              stall.applied)]
+            self.say(f"check of basket {TARGET} offered at {marks[0]}, held until {marks[1]}, answered at {marks[2]}")
 
         assert not status & (TBL_ERROR | TBL_TIMEOUT | TBL_IGNORED), \
             f"{self.what} written {written} cycles after the release ended with status {status:#x}"
@@ -199,12 +300,22 @@ class WindowTest(ScrubTest):
             assert corrections == 1, \
                 f"{self.what} written {written} cycles after the release: the pass of basket {TARGET} neither " \
                 f"aborted nor corrected its row (CORRECT +{corrections})"
-            assert busy_seen or not self.busy_visible, \
-                f"{self.what} written {written} cycles after the release, just after the check was sent, was " \
-                f"never seen BUSY, so it was not held until the check was applied"
-            assert correct_at_done == correct_before + 1, \
-                f"{self.what} written {written} cycles after the release completed before the pass of basket " \
-                f"{TARGET} had counted its correction, so it ran ahead of the check"
+            assert stall.offered is not None and stall.released is not None, \
+                f"the check of basket {TARGET} was never offered to its bank, so it could not be stalled"
+            assert not stall.taken_while_held, \
+                f"bank {TARGET % BANKS} answered the check of basket {TARGET} while its ready was held low"
+            assert stall.applied is not None, f"bank {TARGET % BANKS} never answered the check of basket {TARGET}"
+
+            # Record order faults and carry on, so that the row check shows what the command did
+            if not busy_seen:
+                self.errors.append(f"{self.what} written {written} cycles after the release, while the check "
+                                   f"waited at the bank, was never seen BUSY")
+            if finished <= stall.applied:
+                self.errors.append(f"{self.what} finished {stall.applied - finished} cycles before the bank "
+                                   f"answered the check of basket {TARGET}")
+            if correct_at_done != correct_before + 1:
+                self.errors.append(f"{self.what} written {written} cycles after the release completed before the "
+                                   f"pass of basket {TARGET} had counted its correction, so it ran ahead of the check")
         return landed
 
     async def check_row(self, when):
@@ -229,6 +340,9 @@ class WindowTest(ScrubTest):
 
     async def scenario(self):
         self.high = False
+        self.errors = []
+        self.stall = CheckStall(self.dut, TARGET, CHECK_STALL)
+        self.say(f"checks of basket {TARGET} held {CHECK_STALL} cycles at {self.stall.port._path}")
         u = self.universe = window_universe(self.seed)
         await self.fast_bring_up(u)
         await self.load_target()
@@ -258,13 +372,15 @@ class WindowTest(ScrubTest):
 
         # Compare the effect and the row, then move a leg
         await self.wait_drained()
-        errors = await self.check_effect()
+        errors = self.errors + await self.check_effect()
         errors += await self.check_row("after the command")
         name = self.tick_leg()
         await self.frame([u.quote(name, P + TICK, P + TICK + 100)],
                          lanes=(2 * u.instruments[name].venue, 2 * u.instruments[name].venue + 1), settle=DRAIN_WAIT)
         errors += await self.check_row(f"after a tick of {name}")
-        assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+        for error in errors:
+            self.say(f"error: {error}")
+        assert not errors, f"{len(errors)} errors: {'; '.join(errors)}"
         await self.quiesce()
         self.baskets_to_check = [FIRING_BASKET] + ([TARGET] if self.exact_row else [])
 
@@ -435,9 +551,6 @@ class WindowIndirectTest(ExactWindowTest):
 
     what = "INDIRECT write"
 
-    # The write ends within the latency of one status read, so BUSY cannot be seen once the check has been applied
-    busy_visible = False
-
     async def setup_kind(self):
         tables = self.model.tables
         used = {slice_hash(ident, tables.hash_seed) for ident in tables.symbols}
@@ -461,7 +574,6 @@ class WindowListRowTest(ExactWindowTest):
     """A spare membership list row, pointed at by no leg, given an entry for the target."""
 
     what = "LIST0 row write"
-    busy_visible = False
 
     def command(self, attempt):
         self.written = list_entry(Entry(TARGET, 1_000 + attempt, False, False))
