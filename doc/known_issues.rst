@@ -8,7 +8,14 @@ failures instead of failing the run. A test named elsewhere in this list must pa
 Failing tests
 -------------
 
-None listed.
+- ``top_scrub_window::WindowBasketInitTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowScrubEntryTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowScrubBasketTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowLegConfigTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowSymbolInsertTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowSymbolDeleteTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowIndirectTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowListRowTest`` fails until the held-command change lands.
 
 Missed targets and checks not run
 ---------------------------------
@@ -52,11 +59,13 @@ Missed targets and checks not run
   tests therefore keep a burst to 100 or 120 events, and each probe first checks that no frame was killed for
   overflow.
 
-- The tests of ``top_scrub_window`` write each spoiling table command at the first cycle after the release of the
-  held trigger at which the command no longer aborts the pass (nine cycles after the release). With the bank
-  otherwise idle, the check is applied there before a ``BASKET_INIT`` reaches the row, so these tests also pass on
-  a design that does not hold the command. A check that is delayed in a busy or blocked bank, where a late
-  initialization would be written over, is not reached by them.
+- The tests of ``top_scrub_window`` hold the target's check at its bank for 100 cycles by forcing the ready of the
+  bank's check port low through the hierarchy. The force stands for a bank stalled by a full trigger queue, which
+  the ports cannot bring about while a check is sent, because the pass's drain barrier waits for every trigger to
+  leave. Each spoiling command is written at the first cycle at which it no longer aborts the pass (nine cycles after
+  the release of the held trigger), while the check waits. A ``BASKET_INIT`` then waits at most 64 cycles at the
+  background port and reaches the row before the check, so a design that does not hold the command loses the
+  initialization. The bench needs the hierarchy names of the banks' check ports and cannot run on the netlist.
 
 Cover points not hit
 --------------------
