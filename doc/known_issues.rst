@@ -8,7 +8,14 @@ failures instead of failing the run. A test named elsewhere in this list must pa
 Failing tests
 -------------
 
-No test fails.
+- ``top_scrub_window::WindowBasketInitTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowScrubEntryTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowScrubBasketTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowLegConfigTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowSymbolInsertTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowSymbolDeleteTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowIndirectTest`` fails until the held-command change lands.
+- ``top_scrub_window::WindowListRowTest`` fails until the held-command change lands.
 
 Missed targets and checks not run
 ---------------------------------
@@ -64,6 +71,14 @@ Missed targets and checks not run
   with 160 events in one burst: nine gaps on venue 1 within 1,600 cycles, two frames killed on lane 2). The random
   tests therefore keep a burst to 100 or 120 events, and each probe first checks that no frame was killed for
   overflow.
+
+- The tests of ``top_scrub_window`` hold the target's check at its bank for 100 cycles by forcing the ready of the
+  bank's check port low through the hierarchy. The force stands for a bank stalled by a full trigger queue, which
+  the ports cannot bring about while a check is sent, because the pass's drain barrier waits for every trigger to
+  leave. Each spoiling command is written at the first cycle at which it no longer aborts the pass (nine cycles after
+  the release of the held trigger), while the check waits. A ``BASKET_INIT`` then waits at most 64 cycles at the
+  background port and reaches the row before the check, so a design that does not hold the command loses the
+  initialization. The bench needs the hierarchy names of the banks' check ports and cannot run on the netlist.
 
 Cover points not hit
 --------------------
