@@ -8,14 +8,7 @@ failures instead of failing the run. A test named elsewhere in this list must pa
 Failing tests
 -------------
 
-- ``top_scrub_window::WindowBasketInitTest`` fails until the held-command change lands.
-- ``top_scrub_window::WindowScrubEntryTest`` fails until the held-command change lands.
-- ``top_scrub_window::WindowScrubBasketTest`` fails until the held-command change lands.
-- ``top_scrub_window::WindowLegConfigTest`` fails until the held-command change lands.
-- ``top_scrub_window::WindowSymbolInsertTest`` fails until the held-command change lands.
-- ``top_scrub_window::WindowSymbolDeleteTest`` fails until the held-command change lands.
-- ``top_scrub_window::WindowIndirectTest`` fails until the held-command change lands.
-- ``top_scrub_window::WindowListRowTest`` fails until the held-command change lands.
+None listed.
 
 Missed targets and checks not run
 ---------------------------------
@@ -71,14 +64,13 @@ Missed targets and checks not run
   with 160 events in one burst: nine gaps on venue 1 within 1,600 cycles, two frames killed on lane 2). The random
   tests therefore keep a burst to 100 or 120 events, and each probe first checks that no frame was killed for
   overflow.
-
 - The tests of ``top_scrub_window`` hold the target's check at its bank for 100 cycles by forcing the ready of the
   bank's check port low through the hierarchy. The force stands for a bank stalled by a full trigger queue, which
   the ports cannot bring about while a check is sent, because the pass's drain barrier waits for every trigger to
   leave. Each spoiling command is written at the first cycle at which it no longer aborts the pass (nine cycles after
-  the release of the held trigger), while the check waits. A ``BASKET_INIT`` then waits at most 64 cycles at the
-  background port and reaches the row before the check, so a design that does not hold the command loses the
-  initialization. The bench needs the hierarchy names of the banks' check ports and cannot run on the netlist.
+  the release of the held trigger), while the check waits. Each test reaches that one offset only. Before spoiling
+  commands were held, all eight tests failed, and in ``WindowBasketInitTest`` the stale check wrote over the
+  initialized row. The bench needs the hierarchy names of the banks' check ports and cannot run on the netlist.
 
 Cover points not hit
 --------------------
@@ -93,9 +85,6 @@ not been run again since these changes.
 Open design points
 ------------------
 
-- A table command accepted after a scrub pass has sent its check, and before the bank has answered it, does not abort
-  the pass. The check carries values read before the command, so a spoiling command in that window is corrected only
-  by the basket's next pass.
 - The scrub bench checks the scrubber against Python models of the slices' read ports and the banks' capture rows.
   The scrubber with the real leg pipelines and banks is covered only by the top-level benches.
 - A scrub pass's drain barrier also waits for a frame that is still arriving on a lane. In the top_scrub bench
