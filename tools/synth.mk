@@ -43,9 +43,10 @@ synth_unit = $(call synth_run,$(call unit_top,$(1)),$(2) $(call unit_shell,$(1))
 unit_layout_list = $(or $(wildcard syn/units/$(1).f),$(SYNTH_UNIT_LIST))
 
 # Layout of one unit in the stock flow, with the router in place of openroad. A unit that misses in synthesis is
-# still laid out, to measure it.
+# still laid out, to measure it. The flow runs on one make job, because under make -j it asks for a floorplan file
+# before the step that writes it, and its own steps take NUM_CORES.
 pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; mkdir -p $(PNR_DIR); \
-  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
+  $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$(1).log 2>&1 || \
   { tail -n 30 $(PNR_DIR)/$(1).log; exit 1; }; \
   python3 syn/pnr_summary.py $(PNR_DIR)/$(1)
@@ -99,7 +100,7 @@ pnr: $(addprefix pnr-status-,$(PNR_UNITS))
 
 $(addprefix pnr-status-,$(PNR_UNITS)): pnr-status-%:
 	@mkdir -p $(PNR_STATUS_DIR) && rm -f $(PNR_STATUS_DIR)/$*
-	@if ( $(call pnr_unit,$*) && $(call eq_unit,$*) ); then echo PASS > $(PNR_STATUS_DIR)/$*; \
+	@if ( $(call pnr_unit,$*) ) && ( $(call eq_unit,$*) ); then echo PASS > $(PNR_STATUS_DIR)/$*; \
 	else echo FAIL > $(PNR_STATUS_DIR)/$*; fi
 
 # Gate-level runs on a synthesized netlist, with the kit's cell models and the macro models of dv/models. The
