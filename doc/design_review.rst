@@ -224,3 +224,40 @@ A third pass covered the scrub pass, the single-copy symbol table and the crossb
      - medium
      - Table commands report busy, and are ignored, until every init sweep has ended.
      - top_scrub::TableCommandAtResetTest
+
+Faults found by tests
+---------------------
+
+These faults were found after the reviews, in the built design, by tests that reached a case the reviews had not
+worked through. Each fix was made in the RTL and, where the specification had left the point open, in the
+specification as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A scrub pass of basket B has sent its check, and the bank is stalled by a full trigger queue. A row
+       initialization of B, written after the check was sent, reaches the row through the background port before the
+       check. The check then writes values read before the initialization over it, and the row stays wrong until
+       B's next pass. A leg moved between slices in the same window leaves the same stale check.
+     - high
+     - A spoiling table command written after the check has been sent is held, with ``BUSY`` set, until the bank has
+       applied the check, and runs two cycles after the answer.
+     - top_scrub_window::WindowBasketInitTest and the seven other tests of the bench, one per kind of spoiling
+       command, scrub::test_table_note_hold, scrub::test_table_note_at_check, regs::test_table_hold
+   * - T2
+     - Slots s and t of two earlier frames of leg L are in basket B's mask and have committed. A committed update of
+       B leaves the bank with the mask, both slots are freed and slot t is taken by an unrelated frame of another
+       lane, all before the resolver judges the update. The resolver sees slot t speculative in the update's mask,
+       blocks the update and counts ``BLOCKED``, and B's trigger is lost.
+     - medium
+     - An evaluation held in the bank or in the resolver's stages drops the bits of every slot freed since its mask
+       was read, so purity is judged on the mask and the slot states of one moment.
+     - top_slots::ShortFramesOfOneLegTest, top_slots::SlotPressureSeed1Test to SlotPressureSeed3Test,
+       resolver::test_release_in_flight, and the assertion ``a_mask_current`` of ``sng_resolver_lane_chk``
