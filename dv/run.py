@@ -3,11 +3,14 @@
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 import tomllib
 import xml.etree.ElementTree as ET
@@ -16,6 +19,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+VERILATOR_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+                  "-O2"]
 
 
 def load_benches():
@@ -104,32 +109,70 @@ def run_native(name, bench, build, seed):
     return proc.returncode, log
 
 
-def run_verilator(name, bench, build, seed):
-    from cocotb_tools.runner import get_runner
+models = {}
+models_lock = threading.Lock()
 
-    runner = get_runner("verilator")
-    build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique",
-                  "--x-assign", "unique", "-O2"]
+
+def model_folder(bench, models_dir):
+    """The folder of the Verilator model shared by every bench with the same sources, top, parameters, defines and
+    coverage setting."""
+    key = [expand_sources(bench), bench["top"], sorted(bench.get("parameters", {}).items()),
+           sorted(bench.get("defines", [])), bool(os.environ.get("SNG_COVERAGE"))]
+    return models_dir / f"{bench['top']}_{hashlib.sha1(json.dumps(key).encode()).hexdigest()[:10]}"
+
+
+def build_model(name, bench, folder):
+    """Verilate and compile a model. Return its binary, or None if the build failed."""
+    share, libs = (subprocess.check_output(["cocotb-config", flag], text=True).strip()
+                   for flag in ("--share", "--lib-dir"))
+    verilate = ["verilator", "-cc", "--exe", "-Mdir", "obj", "--top-module", bench["top"], "--vpi", "--public-flat-rw",
+                "--prefix", "Vtop", "-o", bench["top"],
+                "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator", *VERILATOR_ARGS]
     if os.environ.get("SNG_COVERAGE"):
-        build_args += ["--coverage-line", "--coverage-user"]
-    log = build / "sim.log"
-    env = cocotb_env(bench, build, seed)
+        verilate += ["--coverage-line", "--coverage-user"]
+    verilate += [f"-G{key}={value}" for key, value in bench.get("parameters", {}).items()]
+    verilate += [f"-D{define}=1" for define in bench.get("defines", [])]
+    verilate += [f"{share}/lib/verilator/verilator.cpp", *expand_sources(bench)]
+    compile_ = ["make", "-j4", "-C", "obj", "-f", "Vtop.mk"]
+
+    folder.mkdir(parents=True, exist_ok=True)
+    log = folder / "build.log"
+    start = time.time()
     with log.open("w") as handle:
-        saved = sys.stdout, sys.stderr
+        for command in (verilate, compile_):
+            handle.write(shlex.join(command) + "\n")
+            handle.flush()
+            if subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT).returncode:
+                print(f"---- model {folder.name} for {name} failed, see {os.path.relpath(log, ROOT)}", flush=True)
+                return None
+    print(f"---- model {folder.name} for {name} built in {time.time() - start:.0f} s", flush=True)
+    return folder / "obj" / bench["top"]
+
+
+def run_verilator(name, bench, build, seed):
+    folder = model_folder(bench, build.parent / "models")
+    with models_lock:
+        first = folder not in models
+        model = models.setdefault(folder, concurrent.futures.Future())
+
+    # Build a model on the first bench that needs it, and let the other benches wait for that build
+    if first:
         try:
-            runner.build(
-                sources=expand_sources(bench), hdl_toplevel=bench["top"],
-                parameters=bench.get("parameters", {}), defines={d: 1 for d in bench.get("defines", [])},
-                build_args=build_args, build_dir=str(build / "obj"), always=True, log_file=str(log),
-            )
-        except (SystemExit, RuntimeError):
-            return 1, log
-        finally:
-            sys.stdout, sys.stderr = saved
-    args = [str(build / "obj" / bench["top"]), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-    with log.open("a") as handle:
-        proc = subprocess.run(args, cwd=build, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                              timeout=bench.get("timeout_s", 600))
+            model.set_result(build_model(name, bench, folder))
+        except BaseException as error:
+            model.set_exception(error)
+    binary = model.result()
+    if binary is None:
+        return 1, folder / "build.log"
+    args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if os.environ.get("SNG_COVERAGE"):
+        args.append(f"+verilator+coverage+file+{build / 'coverage.dat'}")
+    log = build / "sim.log"
+    with log.open("w") as handle:
+        handle.write(f"model {os.path.relpath(binary, ROOT)}\n")
+        handle.flush()
+        proc = subprocess.run(args, cwd=build, env=cocotb_env(bench, build, seed), stdout=handle,
+                              stderr=subprocess.STDOUT, timeout=bench.get("timeout_s", 600))
     return proc.returncode, log
 
 
@@ -148,8 +191,8 @@ def run_bench(name, bench, sim, seed):
     build = Path(os.environ.get("SNG_BUILD_DIR", ROOT / "build")) / sim / name
     build.mkdir(parents=True, exist_ok=True)
     results = build / "results.xml"
-    if results.exists():
-        results.unlink()
+    results.unlink(missing_ok=True)
+    (build / "coverage.dat").unlink(missing_ok=True)
     start = time.time()
     try:
         runner = run_native if sim == "native" else run_verilator
