@@ -133,7 +133,9 @@ def build_model(name, bench, folder):
     verilate += [f"-G{key}={value}" for key, value in bench.get("parameters", {}).items()]
     verilate += [f"-D{define}=1" for define in bench.get("defines", [])]
     verilate += [f"{share}/lib/verilator/verilator.cpp", *expand_sources(bench)]
-    compile_ = ["make", "-j4", "-C", "obj", "-f", "Vtop.mk"]
+    # Compile the model and the Verilator runtime with -O2 in place of -Os, which runs the top-level benches about a
+    # seventh faster for a tenth more compile time
+    compile_ = ["make", "-j4", "-C", "obj", "-f", "Vtop.mk", "OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
 
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "build.log"
