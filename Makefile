@@ -25,10 +25,10 @@ lint:
 	@echo "lint: all builds clean"
 
 test:
-	python3 dv/run.py --seed $(SEED) $(BENCHES)
+	+python3 dv/run.py --seed $(SEED) $(BENCHES)
 
 test-verilator:
-	python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
+	+python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -56,7 +56,7 @@ ci:
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_IDS)
+	+python3 dv/mutants/run.py $(MUTANT_IDS)
 
 .PHONY: formal
 formal:
@@ -65,5 +65,5 @@ formal:
 .PHONY: coverage
 coverage:
 	rm -f $(BUILD)/verilator/*/coverage.dat
-	SNG_COVERAGE=1 python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
+	+SNG_COVERAGE=1 python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
 	python3 dv/coverage.py

@@ -16,9 +16,12 @@ import tomllib
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+from jobserver import Jobserver
+
 ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+jobs = Jobserver()
 VERILATOR_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
                   "-O2"]
 
@@ -101,7 +104,7 @@ def run_native(name, bench, build, seed):
         args.append(f"-D{define}")
     env = cocotb_env(bench, build, seed)
     log = build / "sim.log"
-    with log.open("w") as handle:
+    with log.open("w") as handle, jobs.slot():
         proc = subprocess.run(
             args, cwd=build, env=env, stdout=handle, stderr=subprocess.STDOUT,
             timeout=bench.get("timeout_s", 600),
@@ -133,9 +136,11 @@ def build_model(name, bench, folder):
     verilate += [f"-G{key}={value}" for key, value in bench.get("parameters", {}).items()]
     verilate += [f"-D{define}=1" for define in bench.get("defines", [])]
     verilate += [f"{share}/lib/verilator/verilator.cpp", *expand_sources(bench)]
-    # Compile the model and the Verilator runtime with -O2 in place of -Os, which runs the top-level benches about a
-    # seventh faster for a tenth more compile time
-    compile_ = ["make", "-j4", "-C", "obj", "-f", "Vtop.mk", "OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
+    # Compile on the jobserver's slots under make -j, or else on four jobs. The model and the Verilator runtime are
+    # compiled with -O2 in place of -Os, which runs the top-level benches about a seventh faster for a tenth more
+    # compile time.
+    compile_ = ["make", "-C", "obj", "-f", "Vtop.mk", "OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
+    compile_ += [] if jobs.active else ["-j4"]
 
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "build.log"
@@ -144,7 +149,8 @@ def build_model(name, bench, folder):
         for command in (verilate, compile_):
             handle.write(shlex.join(command) + "\n")
             handle.flush()
-            if subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT).returncode:
+            if subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                              pass_fds=jobs.fds).returncode:
                 print(f"---- model {folder.name} for {name} failed, see {os.path.relpath(log, ROOT)}", flush=True)
                 return None
     print(f"---- model {folder.name} for {name} built in {time.time() - start:.0f} s", flush=True)
@@ -157,24 +163,28 @@ def run_verilator(name, bench, build, seed):
         first = folder not in models
         model = models.setdefault(folder, concurrent.futures.Future())
 
-    # Build a model on the first bench that needs it, and let the other benches wait for that build
-    if first:
-        try:
-            model.set_result(build_model(name, bench, folder))
-        except BaseException as error:
-            model.set_exception(error)
-    binary = model.result()
-    if binary is None:
-        return 1, folder / "build.log"
-    args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-    if os.environ.get("SNG_COVERAGE"):
-        args.append(f"+verilator+coverage+file+{build / 'coverage.dat'}")
-    log = build / "sim.log"
-    with log.open("w") as handle:
-        handle.write(f"model {os.path.relpath(binary, ROOT)}\n")
-        handle.flush()
-        proc = subprocess.run(args, cwd=build, env=cocotb_env(bench, build, seed), stdout=handle,
-                              stderr=subprocess.STDOUT, timeout=bench.get("timeout_s", 600))
+    # Wait for a model that another bench builds without holding a job slot, and run the bench that builds a model
+    # on the slot of the build, so that its simulation starts without queueing again
+    if not first:
+        model.result()
+    with jobs.slot():
+        if first:
+            try:
+                model.set_result(build_model(name, bench, folder))
+            except BaseException as error:
+                model.set_exception(error)
+        binary = model.result()
+        if binary is None:
+            return 1, folder / "build.log"
+        args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        if os.environ.get("SNG_COVERAGE"):
+            args.append(f"+verilator+coverage+file+{build / 'coverage.dat'}")
+        log = build / "sim.log"
+        with log.open("w") as handle:
+            handle.write(f"model {os.path.relpath(binary, ROOT)}\n")
+            handle.flush()
+            proc = subprocess.run(args, cwd=build, env=cocotb_env(bench, build, seed), stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=bench.get("timeout_s", 600))
     return proc.returncode, log
 
 

@@ -13,6 +13,11 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 
+sys.path.insert(0, str(ROOT / "dv"))
+from jobserver import Jobserver  # noqa: E402
+
+jobs = Jobserver()
+
 
 def apply(row, work):
     shutil.rmtree(work, ignore_errors=True)
@@ -37,8 +42,9 @@ def prove(row, work):
     script = Path(row["test"].partition(":")[2])
     shutil.copytree(ROOT / "rtl", work / "original")
     shutil.copytree(ROOT / script.parent, work / script.parent)
-    proc = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", "eqy", str(script)], cwd=work,
-                          capture_output=True, text=True)
+    # Let the proof's own make take its jobs from make's jobserver where it can reach it by name
+    parallel = [] if jobs.fifo else ["-j", str(os.cpu_count() or 2)]
+    proc = subprocess.run(["eqy", "-f", *parallel, "-d", "eqy", str(script)], cwd=work, capture_output=True, text=True)
     out = proc.stdout + proc.stderr
     (work / "run.log").write_text(out)
     if proc.returncode == 0 and "DONE (PASS" in out:
@@ -47,6 +53,11 @@ def prove(row, work):
 
 
 def run(row):
+    with jobs.slot():
+        return run_mutant(row)
+
+
+def run_mutant(row):
     work = ROOT / "build" / "mutants" / row["id"]
     if not apply(row, work):
         return row, "line is gone since the draw", "broken"
@@ -57,7 +68,7 @@ def run(row):
     if test:
         env["SNG_TEST_FILTER"] = test
     proc = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--jobs", "1", bench], env=env,
-                          capture_output=True, text=True)
+                          capture_output=True, text=True, pass_fds=jobs.fds)
     out = proc.stdout + proc.stderr
     (work / "run.log").write_text(out)
     if " passed, " not in out:
