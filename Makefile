@@ -6,6 +6,7 @@ BUILD := $(ROOT)/build
 BUILDS := default lean
 SEED ?= 1
 BENCHES ?=
+CI_JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 include tools/synth.mk
@@ -45,14 +46,20 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: ci
+# Stages that run side by side after lint. The bench and mutant runners, the model builds and the proofs take
+# their jobs from make's jobserver, so that together they keep to CI_JOBS.
+CI_STAGES := coverage test mutants formal
+
+.PHONY: ci $(addprefix ci-,$(CI_STAGES))
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) formal
-	$(MAKE) mutants
-	$(MAKE) coverage
+	+$(MAKE) -k -j$(CI_JOBS) --no-print-directory $(addprefix ci-,$(CI_STAGES))
+	@echo "ci: every stage passed"
+
+# Run one stage with its name in front of each line of its output
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	+@set -o pipefail; $(MAKE) --no-print-directory $* 2>&1 | sed -u 's/^/[$*] /'
 
 .PHONY: mutants
 mutants:
