@@ -24,6 +24,9 @@ KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 jobs = Jobserver()
 VERILATOR_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
                   "-O2"]
+# Compile the model and the Verilator runtime with -O2 in place of -Os, which runs the top-level benches about a
+# seventh faster for a tenth more compile time
+COMPILE_ARGS = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
 
 
 def load_benches():
@@ -117,10 +120,10 @@ models_lock = threading.Lock()
 
 
 def model_folder(bench, models_dir):
-    """The folder of the Verilator model shared by every bench with the same sources, top, parameters, defines and
-    coverage setting."""
+    """The folder of the Verilator model shared by every bench with the same sources, top, parameters, defines,
+    coverage setting and build options."""
     key = [expand_sources(bench), bench["top"], sorted(bench.get("parameters", {}).items()),
-           sorted(bench.get("defines", [])), bool(os.environ.get("SNG_COVERAGE"))]
+           sorted(bench.get("defines", [])), bool(os.environ.get("SNG_COVERAGE")), VERILATOR_ARGS, COMPILE_ARGS]
     return models_dir / f"{bench['top']}_{hashlib.sha1(json.dumps(key).encode()).hexdigest()[:10]}"
 
 
@@ -136,11 +139,8 @@ def build_model(name, bench, folder):
     verilate += [f"-G{key}={value}" for key, value in bench.get("parameters", {}).items()]
     verilate += [f"-D{define}=1" for define in bench.get("defines", [])]
     verilate += [f"{share}/lib/verilator/verilator.cpp", *expand_sources(bench)]
-    # Compile on the jobserver's slots under make -j, or else on four jobs. The model and the Verilator runtime are
-    # compiled with -O2 in place of -Os, which runs the top-level benches about a seventh faster for a tenth more
-    # compile time.
-    compile_ = ["make", "-C", "obj", "-f", "Vtop.mk", "OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
-    compile_ += [] if jobs.active else ["-j4"]
+    # Compile on the jobserver's slots under make -j, or else on four jobs
+    compile_ = ["make", "-C", "obj", "-f", "Vtop.mk", *COMPILE_ARGS] + ([] if jobs.active else ["-j4"])
 
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "build.log"
