@@ -26,7 +26,7 @@ class Jobserver:
         pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
         self.read = self.write = self.fifo = None
         self.fds = ()
-        if fifo:
+        if fifo and os.path.exists(fifo.group(1)):
             self.fifo = fifo.group(1)
             self.read = self.write = os.open(self.fifo, os.O_RDWR | os.O_NONBLOCK)
         elif pipe and all(is_pipe(int(fd)) for fd in pipe.groups()):
