@@ -6,6 +6,7 @@ BUILD := $(ROOT)/build
 BUILDS := default lean
 SEED ?= 1
 BENCHES ?=
+CI_JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 include tools/synth.mk
@@ -25,10 +26,10 @@ lint:
 	@echo "lint: all builds clean"
 
 test:
-	python3 dv/run.py --seed $(SEED) $(BENCHES)
+	+python3 dv/run.py --seed $(SEED) $(BENCHES)
 
 test-verilator:
-	python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
+	+python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -45,18 +46,24 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: ci
+# Stages that run side by side after lint. The bench and mutant runners, the model builds and the proofs take
+# their jobs from make's jobserver, so that together they keep to CI_JOBS.
+CI_STAGES := coverage test mutants formal
+
+.PHONY: ci $(addprefix ci-,$(CI_STAGES))
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) formal
-	$(MAKE) mutants
-	$(MAKE) coverage
+	+$(MAKE) -k -j$(CI_JOBS) --no-print-directory $(addprefix ci-,$(CI_STAGES))
+	@echo "ci: every stage passed"
+
+# Run one stage with its name in front of each line of its output
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	+@set -o pipefail; $(MAKE) --no-print-directory $* 2>&1 | sed -u 's/^/[$*] /'
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_IDS)
+	+python3 dv/mutants/run.py $(MUTANT_IDS)
 
 .PHONY: formal
 formal:
@@ -65,5 +72,5 @@ formal:
 .PHONY: coverage
 coverage:
 	rm -f $(BUILD)/verilator/*/coverage.dat
-	SNG_COVERAGE=1 python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
+	+SNG_COVERAGE=1 python3 dv/run.py --sim verilator --seed $(SEED) $(BENCHES)
 	python3 dv/coverage.py
