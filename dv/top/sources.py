@@ -18,7 +18,12 @@ def wanted():
 
 def main():
     files = wanted()
-    listing = "sources = [\n" + "".join(f'  "{path}",\n' for path in files) + "]"
+
+    # Keep a bench's own testbench files after the RTL
+    def listing(match):
+        own = [path for path in re.findall(r'"([^"]+)"', match.group(0)) if not path.startswith("rtl/")]
+        return "sources = [\n" + "".join(f'  "{path}",\n' for path in files + own) + "]"
+
     text = BENCH.read_text()
     text, count = re.subn(r"sources = \[[^\]]*\]", listing, text)
     BENCH.write_text(text)
