@@ -6,7 +6,6 @@ from dataclasses import replace
 
 import cocotb
 import pyuvm
-from cocotb.handle import Force, Release
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from bank_types import FIX, FIX_ABORT, FIX_CHECK, FIX_DONE
@@ -82,6 +81,10 @@ class CheckStall:
     def __init__(self, dut, basket, cycles):
         self.clk = dut.clk
         self.port = fix_port(dut, basket % BANKS)
+        # Force through the bound sng_fix_stall, because Verilator's VPI refuses to force a signal not marked
+        # forceable in the RTL
+        self.stall_bits = dut.u_fix_stall.stall
+        self.mask = 1 << (basket % BANKS)
         self.basket = basket
         self.cycles = cycles
         self.task = None
@@ -98,7 +101,7 @@ class CheckStall:
             self.task = None
         if self.forced:
             await FallingEdge(self.clk)
-            self.port.req_ready.value = Release()
+            self.stall_bits.value = 0
             self.forced = False
 
     def _offer(self):
@@ -111,8 +114,6 @@ class CheckStall:
         return bit(self.port.done_valid) == 1 and FIX_DONE.unpack(int(self.port.done.value))["op"] == FIX_CHECK
 
     async def _run(self):
-        port = self.port
-
         # Wait for the basket's check, and give up on an abort
         while True:
             await RisingEdge(self.clk)
@@ -126,7 +127,7 @@ class CheckStall:
 
         # Force ready low before the edge that would take the check
         await FallingEdge(self.clk)
-        port.req_ready.value = Force(0)
+        self.stall_bits.value = self.mask
         self.forced = True
         for _ in range(self.cycles):
             await RisingEdge(self.clk)
@@ -136,7 +137,7 @@ class CheckStall:
 
         # Release, then wait for the bank's answer
         await FallingEdge(self.clk)
-        port.req_ready.value = Release()
+        self.stall_bits.value = 0
         self.forced = False
         self.released = cycle_now()
         while True:
