@@ -154,7 +154,7 @@ Second review
        as trading, so a halted leg counted as fresh.
      - high
      - Snapshots carry a halted flag, which sets or clears the leg's halted state.
-     - slice::test_suspect_and_snapshots, top::HaltLostInGapTest
+     - slice::test_suspect_and_snapshots, top_gap::HaltLostInGapTest
    * - S4
      - The price band needs a reference price, and nothing supplied one. The first tick after the open could not be
        checked.

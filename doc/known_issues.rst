@@ -54,7 +54,7 @@ Missed targets and checks not run
   declares it, plus every cycle of traffic after that point, 16 cycles for each leg of the fullest slice and 1,024
   cycles (see Model limits in the top-level testbench notes). An inhibit that ends inside the window passes.
   Within a burst the model learns of a gap only at the next quiet point, so only triggers of frames begun after
-  that point are judged against the held part. ``top::GapInhibitWindowTest`` ticks a leg 2,000 cycles before the
+  that point are judged against the held part. ``top_gap::GapInhibitWindowTest`` ticks a leg 2,000 cycles before the
   window opens and once after it closes. The random tests with gaps (``top_long::RandomGapsTest``,
   ``top_traffic::RandomProbeTest`` and ``top_traffic::RandomProbeGapsTest``) fire every basket 9,000 cycles before
   the window opens and probe again after it closes. An inhibit that ends more than about 2,000 cycles early, or
