@@ -124,27 +124,29 @@ class SlotTest(TopTest, Steps):
         self.say(f"opening quotes sent for {len(u.instruments)} legs")
 
     # Traffic
-    def records(self, lane):
+    def records(self, names, long_share):
         rng, u = self.rng, self.universe
-        names = u.lane_legs[lane]
-        count = 1 if rng.random() >= self.long_share else rng.randint(2, 4)
+        count = 1 if rng.random() >= long_share else rng.randint(2, 4)
         records = []
 
         # Lead some longer frames with a heartbeat, so the slot is taken at the second record
         if count > 1 and rng.random() < self.heartbeat_share:
-            records.append(u.heartbeat(lane // 2, u.instruments[rng.choice(names)].channel))
+            item = u.instruments[rng.choice(names)]
+            records.append(u.heartbeat(item.venue, item.channel))
         while len(records) < count:
             bid = P + rng.randint(-300, 300)
             records.append(u.quote(rng.choice(names), bid, bid + rng.randint(0, 100)))
         return records
 
-    def own_round(self):
+    def own_round(self, lanes=range(4), long_share=None):
         """Every lane sends its own channels; a killed frame is sent again as the lane's next frame."""
         rng, u = self.rng, self.universe
+        long_share = self.long_share if long_share is None else long_share
         items = []
-        for lane in range(4):
+        for lane in lanes:
+            names = [name for name in u.lane_legs[lane] if u.instruments[name].channel // 8 == lane % 2]
             for _ in range(self.frames_per_round):
-                records = self.records(lane)
+                records = self.records(names, long_share)
                 pad = PAD_BYTES if rng.random() < self.pad_share else 0
                 while True:
                     killed = rng.random() < self.kill_share
@@ -154,19 +156,21 @@ class SlotTest(TopTest, Steps):
                         break
         return items
 
-    def shared_round(self):
-        """Both lanes of a venue send the same frames; mostly the A copy is killed and the B copy is good."""
+    def shared_round(self, index):
+        """Both lanes of one venue send the same frames; mostly the A copy is killed and the B copy is good."""
         rng, u = self.rng, self.universe
-        items = []
-        for venue in range(2):
-            for _ in range(self.frames_per_round):
-                records = self.records(2 * venue)
-                pad = PAD_BYTES if rng.random() < self.pad_share else 0
-                roll = rng.random()
-                kills = (True, False) if roll < 0.55 else (False, True) if roll < 0.7 else (False, False)
-                for lane, killed in zip((2 * venue, 2 * venue + 1), kills):
-                    wire = u.frame(lane, records, FrameFaults(fcs=killed, extra=pad))
-                    items.append(self.item(lane, wire, idle_after=None))
+        venue = index % 2
+
+        # Keep the other venue's lanes on their own channels with multi-record frames, so the slots stay in use
+        items = self.own_round((2 - 2 * venue, 3 - 2 * venue), 1.0)
+        for _ in range(self.frames_per_round):
+            records = self.records(u.lane_legs[2 * venue], self.long_share)
+            pad = PAD_BYTES if rng.random() < self.pad_share else 0
+            roll = rng.random()
+            kills = (True, False) if roll < 0.55 else (False, True) if roll < 0.7 else (False, False)
+            for lane, killed in zip((2 * venue, 2 * venue + 1), kills):
+                wire = u.frame(lane, records, FrameFaults(fcs=killed, extra=pad))
+                items.append(self.item(lane, wire, idle_after=None))
         return items
 
     def lane_offsets(self, index):
@@ -189,7 +193,7 @@ class SlotTest(TopTest, Steps):
 
     async def run_round(self, index):
         host, model = self.env.host, self.model
-        items = self.shared_round() if self.shared else self.own_round()
+        items = self.shared_round(index) if self.shared else self.own_round()
         offsets = self.lane_offsets(index)
 
         # Start every lane at line rate, some a few cycles late
@@ -351,8 +355,9 @@ class SlotPressureSeed3Test(SlotPressureSeed1Test):
 
 @pyuvm.test()
 class TwinRaceSeed1Test(SlotTest):
-    """A and B copies of the same frames, mostly the A copy killed by FCS and the B copy good, with the B lane
-    0 to 2 cycles behind, so the B copy needs a slot as the A copy's kill releases it."""
+    """A and B copies of the same frames on one venue, mostly the A copy killed by FCS and the B copy good, with the
+    B lane 0 to 2 cycles behind, so the B copy needs a slot as the A copy's kill releases it. The venue alternates
+    by round, and the other venue's lanes keep the slots in use with frames of two to four records."""
 
     seed = 81
     shared = True
