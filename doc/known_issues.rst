@@ -13,34 +13,26 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- The A/B tracker missed setup in layout by 1.5 ps at the slow corner (``make pnr-unit``), on the port to port path
-  from ``lane_in_data[665]`` through the sequencer to the frame controller link (``frames.frames[22]``). The
-  sequencer now reports its slot take a cycle later and pops the lane heads in the cycle after their take, both from
-  registers, so the only port to port paths left in the tracker are the masks of the lane ready and the host ready
-  by ``rst_n``. Synthesis of the tracker gives 17.5 ps of slack by the layout estimate, on the path from
-  ``lane_in_data[894]`` to a gap note register. The tracker has not been laid out again, and the release sign-off is
-  not met until it passes its layout and equivalence check.
 - The frame controller keeps a slot whose take report is pending out of its offers, so its offers depend on the take
   report within the cycle. The path runs from a tracker register through the frame controller to the sequencer
   registers, and the unit by unit layout times it only as two parts against the port delays.
-- The full design meets 3,125 ps in synthesis with 8.2 ps to spare by the layout estimate (``make synth``, final
-  RTL). The margin of the whole design in layout is not known, because the design is laid out unit by unit.
-  ``make pnr`` was not run as one target. Each unit was run through its two steps, ``make pnr-unit`` and
-  ``make eq-unit``.
+- The full design meets 3,125 ps in synthesis with 25.6 ps to spare by the layout estimate (``make synth``). Its
+  margin in layout is not known, because the design is laid out unit by unit, so a path that crosses units (such as
+  the take report above) is timed only in parts against the port delays.
 - A layout's slack moves by up to 25 ps when only the hold margin changes (the tracker from 23.1 ps to -1.5 ps, the
-  scrubber's hold from 12.9 ps to -6.5 ps), so a unit whose slack is under that can miss in a later layout.
-- The accumulator bank's layout has one pin over the slew limit (``make pnr-unit``). The pass criteria do not judge
-  slew or capacitance.
+  scrubber's hold from 12.9 ps to -6.5 ps, in earlier layouts), so a unit whose slack is under that can miss in a
+  later layout. In the sign-off run of ``make pnr`` the resolver met hold by 5.2 ps and the leg state met setup by
+  59.9 ps.
 - The fan-out engine's clock reaches its 40 list tile pins 300 to 500 ps before its registers at the slow corner, so
   paths into the tiles lose that time. The worst such path, from a host port to a tile, met by over 500 ps.
 - ``make gate-top`` runs quick-set tests through a bench that serves the ports over pipes (``dv/gate``). It cannot
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
-- The quick top-level bench (``top``) now runs for more than 600 s under Verilator with coverage when the other
-  benches run beside it (it was in its last test when its former 600 s wall-clock limit stopped it), since more
-  checkers were bound into every top-level build. Its limit is now
-  900 s, the same as the other top-level benches of its size. No test or check of the bench changed.
+- The quick top-level bench (``top``) ran past 600 s under Verilator with coverage beside the other benches, and its
+  limit became 900 s, the same as the other top-level benches of its size. When the gap tests came to wait out the
+  trigger inhibit of a scanner sweep or two, it ran past 900 s as well, so ``HaltLostInGapTest`` and
+  ``GapInhibitWindowTest`` moved to a bench of their own (``top_gap``). No test or check changed in the move.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
@@ -71,6 +63,9 @@ Missed targets and checks not run
   the release of the held trigger), while the check waits. Each test reaches that one offset only. Before spoiling
   commands were held, all eight tests failed, and in ``WindowBasketInitTest`` the stale check wrote over the
   initialized row. The bench needs the hierarchy names of the banks' check ports and cannot run on the netlist.
+- The tests of ``top_slots`` check that a sample of one basket's slot mask shows all eight slots in use at least
+  once. The twin tests meet it by a thin margin (``TwinRaceSeed1Test`` in 2 of 249 samples, seeds 2 and 3 in 9 and
+  14), so a change of timing in the sequencer can make them fail that precondition without a fault.
 
 Cover points not hit
 --------------------
