@@ -86,12 +86,13 @@ Layout
 ------
 
 ``make pnr`` takes each unit of ``PNR_UNITS`` through synthesis, the stock flow to a routed and filled layout
-(``build/pnr/UNIT/``), the summary script ``syn/pnr_summary.py`` and the equivalence check, and fails at the end if one
-unit failed. Each unit is a make target of its own, so ``make -j2 pnr`` lays out two units at a time. ``make pnr-unit
-UNIT=...`` lays out one unit and ``make eq-unit UNIT=...`` proves its routed netlist. The summary script reads the
-flow's final metrics and the router's DRC count, and counts the nets of the final DEF that have two or more connections
-and no routed wire. It also prints the pins over the slew and capacitance limits, which the pass criteria above do not
-include. The layout takes three cores (``PNR_CORES``).
+(``build/pnr/UNIT/``), the summary script ``syn/pnr_summary.py`` and the equivalence check, and fails at the end if
+one unit failed. Each unit is a make target of its own, so ``make -j2 pnr`` lays out two units at a time. The flow of
+each unit runs as one make job, because under ``make -j`` it asks for a floorplan file before the step that writes
+it. ``make pnr-unit UNIT=...`` lays out one unit and ``make eq-unit UNIT=...`` proves its routed netlist. The summary
+script reads the flow's final metrics and the router's DRC count, and counts the nets of the final DEF that have two
+or more connections and no routed wire. It also prints the pins over the slew and capacitance limits, which the pass
+criteria above do not include. The layout takes three cores (``PNR_CORES``).
 
 A path from an input port through logic to an output port has only the third of the period that the two port delays
 leave, so the summary also prints the worst such path at each corner, with its setup slack, its start and its end, or
@@ -190,8 +191,11 @@ checks run in ``dv/gate/pipe_bench.py`` and reach the bench ``sng_gate_pipe_tb``
 Results
 -------
 
-Synthesis of the full default build, by ``make synth`` at the slow corner (slack by the layout estimate), on the
-final RTL of this release:
+Every figure below comes from one run of ``make synth``, ``make -j2 pnr``, ``make gate-reset`` and ``make gate-top``
+on the final RTL of this release. ``make -j2 pnr`` took 55 minutes on a shared machine and ended with
+``pnr: PASS``.
+
+Synthesis of the full default build, by ``make synth`` at the slow corner (slack by the layout estimate):
 
 .. list-table::
    :header-rows: 1
@@ -203,17 +207,17 @@ final RTL of this release:
      - Area (um2)
      - Worst path
    * - ``sng_top``
-     - 8.2
-     - 922,384
-     - 179,547
-     - 1,157,846
-     - A stage of the leg pipeline in slice 2 (``u_leg_state.u_pipe.s1_q[412]`` to ``s2_q[418]``)
+     - 25.6
+     - 923,457
+     - 179,581
+     - 1,158,130
+     - A stage of the leg pipeline in slice 0 (``u_leg_state.u_pipe.s1_q[410]`` to ``s2_q[372]``)
 
 Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
 has no margin.
 
-Synthesis of each unit as it is laid out, by the synthesis step of ``make pnr-unit`` at the slow corner (slack by
-the layout estimate), on the final RTL:
+Synthesis of each unit as it is laid out, by the synthesis step of ``make pnr`` at the slow corner (slack by the
+layout estimate):
 
 .. list-table::
    :header-rows: 1
@@ -224,67 +228,67 @@ the layout estimate), on the final RTL:
      - Area (um2)
      - Worst path
    * - ``sng_ingress_parser``
-     - 6.5
-     - 6,281
-     - 1,843
+     - 87.6
+     - 6,267
+     - 1,842.8
      - ``u_parser.s1_start_q`` to ``u_parser.u_header.udp_words[2]``
    * - ``sng_ab_tracker``
-     - 3.6
-     - 113,350
-     - 15,905
-     - ``lane_in_data[203]`` to ``u_tracker.g_venue[0].u_pipe.fwd[14]``
+     - 17.5
+     - 112,196
+     - 15,714.5
+     - ``lane_in_data[894]`` to ``u_tracker.g_venue[1].u_pipe.note[12]``
    * - ``sng_frame_ctl``
-     - 22.4
-     - 18,140
-     - 2,224
-     - ``u_frame_ctl.tag_q[750]`` to ``u_frame_ctl.tag_q[696]``
+     - 23.9
+     - 18,284
+     - 2,233.5
+     - ``u_frame_ctl.tag_q[762]`` to ``u_frame_ctl.tag_q[135]``
    * - ``sng_symbol_lookup``
      - 533.8
      - 12,592
-     - 23,799
+     - 23,798.8
      - ``u_lookup.u_update.cur_way_q`` to ``u_lookup.u_update.cur_bucket_q[0]``
    * - ``sng_leg_state``
      - 1.4
      - 37,452
-     - 60,338
+     - 60,337.8
      - ``u_leg_state.u_state.g_macro.rd_row_q[3]`` to ``u_leg_state.u_pipe.s2_q[411]``
    * - ``sng_fanout``
      - 9.2
      - 34,175
-     - 115,379
+     - 115,378.9
      - ``u_fanout.row_data_q[19]`` to ``u_fanout.g_port[0].u_port.u_mul_bid.high_low_q[31]``
    * - ``sng_xbar`` at the layout size
      - 627.5
      - 39,868
-     - 14,867
+     - 14,867.3
      - ``u_xbar.u_pool.count_q[2]`` to ``u_xbar.u_pool.g_input[5].next_q[39]``
    * - ``sng_accum_bank``
-     - 28.1
-     - 20,426
-     - 7,503
-     - ``u_bank.p1_op[497]`` to ``u_bank.p2[127]``
+     - 0.3
+     - 20,521
+     - 7,507.0
+     - ``u_bank.p1_op[498]`` to ``u_bank.p2[128]``
    * - ``sng_resolver``
-     - 7.3
-     - 134,021
-     - 47,654
-     - ``ctl.slot_state[5]`` to ``u_resolver.g_lane[6].u_lane.held[8]``
+     - 12.9
+     - 134,502
+     - 47,701.7
+     - ``ctl.slot_state[7]`` to ``u_resolver.blocked_backlog[15]``
    * - ``sng_scrubber``
-     - 18.4
-     - 51,497
-     - 205,398
-     - ``u_scrubber.u_dot.s0_term_q[4]`` to ``u_scrubber.u_dot.u_ask_mul.low_low_q[31]``
+     - 31.7
+     - 51,679
+     - 205,423.6
+     - ``u_scrubber.u_dot.s0_term_q[4]`` to ``u_scrubber.u_dot.u_ask_mul.low_high_q[31]``
    * - ``sng_nav_pub``
      - 18.1
      - 12,783
-     - 1,861
+     - 1,861.3
      - ``u_nav_pub.emit_q[0]`` to ``u_nav_pub.low_bid_q[39]``
    * - ``sng_regs``
-     - 42.4
-     - 28,627
-     - 3,815
-     - ``rst_n`` to ``u_regs.u_parse_counters.count[799]``
+     - 57.0
+     - 29,301
+     - 3,848.5
+     - ``rst_n`` to ``s_axil_wready``
 
-Layout of each unit on the final RTL, by ``make pnr-unit`` and ``make eq-unit`` with the settings above:
+Layout of each unit, by ``make pnr`` with the settings above:
 
 .. list-table::
    :header-rows: 1
@@ -297,24 +301,24 @@ Layout of each unit on the final RTL, by ``make pnr-unit`` and ``make eq-unit`` 
      - Router DRC violations
      - Equivalence
    * - ``sng_ingress_parser``
-     - 435.3
-     - 21.2
-     - 9,298 and 4
-     - 0 of 9,436
+     - 403.3
+     - 22.1
+     - 9,920 and 4
+     - 0 of 9,354
      - 0
      - proved
    * - ``sng_ab_tracker``
-     - **-1.5**
-     - 19.5
-     - 138,415 and 0
-     - 0 of 133,673
+     - 115.1
+     - 21.4
+     - 137,790 and 0
+     - 0 of 133,083
      - 0
      - proved
    * - ``sng_frame_ctl``
-     - 674.8
-     - 24.5
-     - 20,787 and 0
-     - 0 of 19,972
+     - 305.5
+     - 24.4
+     - 21,009 and 0
+     - 0 of 20,204
      - 0
      - proved
    * - ``sng_symbol_lookup``
@@ -346,24 +350,24 @@ Layout of each unit on the final RTL, by ``make pnr-unit`` and ``make eq-unit`` 
      - 0
      - proved
    * - ``sng_accum_bank``
-     - 411.2
-     - 20.5
-     - 31,017 and 20
-     - 0 of 29,786
+     - 419.8
+     - 23.8
+     - 30,913 and 20
+     - 0 of 29,856
      - 0
      - proved
    * - ``sng_resolver``
-     - 232.6
-     - 15.8
-     - 188,596 and 40
-     - 0 of 182,955
+     - 242.9
+     - 5.2
+     - 192,396 and 40
+     - 0 of 184,189
      - 0
      - proved
    * - ``sng_scrubber``
-     - 226.0
-     - 7.6
-     - 150,181 and 264
-     - 0 of 105,142
+     - 553.9
+     - 5.5
+     - 153,050 and 264
+     - 0 of 108,361
      - 0
      - proved
    * - ``sng_nav_pub``
@@ -374,50 +378,112 @@ Layout of each unit on the final RTL, by ``make pnr-unit`` and ``make eq-unit`` 
      - 0
      - proved
    * - ``sng_regs``
-     - 856.3
-     - 23.5
-     - 36,593 and 0
-     - 0 of 38,553
+     - 870.0
+     - 21.3
+     - 37,416 and 0
+     - 0 of 39,369
      - 0
      - proved
 
 The slacks are the worst over both corners. The cell counts include the tap cells, the port buffers and the hold
-buffers and leave out the fill cells. Every unit except the A/B tracker passes. The accumulator bank has one pin over
-the slew limit, and no other unit has any pin over the slew or capacitance limit.
+buffers and leave out the fill cells. Every unit passes. The scrubber has one pin over the slew limit, and no other
+unit has any pin over the slew or capacitance limit. The resolver meets hold by 5.2 ps and the scrubber by 5.5 ps,
+the thinnest margins of the run.
 
-The A/B tracker misses setup by 1.5 ps at the slow corner, on a path from a lane input through the sequencer to the
-frame controller link (``lane_in_data[665]`` to ``frames.frames[22]``). The path runs from port to port, so it has the
-third of the period that the constraints leave between the input and the output delay. The flow gives the same layout
-from the same inputs, and the tracker's RTL is the same as in its earlier layouts, which met setup by 23.1 ps without
-the hold margin, 13.8 ps with a margin of 10 ps and 19.6 ps with one of 20 ps. Only the margin differs between those
-layouts, and the slack moved by up to 25 ps with it. The scrubber missed hold by 4.1 ps with a margin of 10 ps and by
-6.5 ps with one of 20 ps, and met it at 25 ps in two layouts (7.6 ps and 12.9 ps), so the margin is kept and the
-tracker's miss is listed in ``doc/known_issues.rst``.
+Paths from an input port to an output port, by the same run, worst setup path of each unit at each corner:
 
-The scrubber had missed setup by 11,169.8 ps with its list tiles driven across the die in one cycle. With the registered
-tree its worst path is the final add of a multiplier of the dot product (``u_dot.u_ask_mul.upper_q[16]`` to ``p[64]``),
-and its list tiles meet hold with the margin.
+.. list-table::
+   :header-rows: 1
 
-The fan-out engine registers each membership list row next to its multipliers, which now take two stages in place
-of three, so a walk still takes 5 cycles to become an update. Its worst path had run from the tile select register
-through the read mux of 20 tiles into the first multiplier stage, and its slack moved with placement (from 196.9 ps
-to a miss of 535.3 ps on earlier RTL). Its clock tree reaches the 40 tile clock pins 300 to 500 ps before the
-registers at the slow corner, so paths into the tiles lose that time, which their slack covers.
+   * - Unit
+     - Slack at WC (ps)
+     - Slack at BC (ps)
+     - Worst path at WC
+   * - ``sng_ingress_parser``
+     - 854.3
+     - 944.1
+     - ``rst_n`` to ``s_axis_tready``
+   * - ``sng_ab_tracker``
+     - 415.7
+     - 710.8
+     - ``rst_n`` to ``lane_in_ready[0]``
+   * - ``sng_frame_ctl``
+     - 422.1
+     - 739.9
+     - ``frames.frames[21]`` to ``frames.slots[7]``
+   * - ``sng_symbol_lookup``
+     - none
+     - none
+     - no path from an input to an output
+   * - ``sng_leg_state``
+     - 59.9
+     - 541.5
+     - ``ctl.slot_state[7]`` to ``rec_in_ready``
+   * - ``sng_fanout``
+     - 524.9
+     - 734.5
+     - ``host.req_valid`` to ``host.req_ready``
+   * - ``sng_xbar``
+     - none
+     - none
+     - no path from an input to an output
+   * - ``sng_accum_bank``
+     - 514.5
+     - 775.2
+     - ``eval_out_ready`` to ``fix_done_valid``
+   * - ``sng_resolver``
+     - 325.5
+     - 675.9
+     - ``host.req[192]`` to ``eval_in_ready[0]``
+   * - ``sng_scrubber``
+     - 645.1
+     - 801.9
+     - ``rst_n`` to ``leg_req_valid[1]``
+   * - ``sng_nav_pub``
+     - none
+     - none
+     - no path from an input to an output
+   * - ``sng_regs``
+     - 870.0
+     - 944.5
+     - ``rst_n`` to ``s_axil_awready``
+
+
+Eight units keep such a path, and all of them meet timing with it. In the parser, the tracker, the scrubber and the
+register block it is the mask of a ready or valid output by ``rst_n``, which closes a port in the cycle that the
+reset is asserted. The frame controller keeps a slot whose take report is pending out of its offers within the
+cycle. The leg state's record ready follows the slot states, and this path is the unit's worst at the slow corner.
+The fan-out engine's host ready follows its request valid, the accumulator bank's check answer follows its
+evaluation ready, and the resolver's evaluation ready follows the host request.
+
+The A/B tracker had missed setup by 1.5 ps on a path from a lane input through the sequencer to the frame
+controller link. The sequencer now reports its slot take to the frame controller from a register, a cycle after
+the take, and the frame controller keeps the taken slot out of its offers while the report is pending. The lane
+ready is a register too: a lane's head is decided in one cycle and popped in the next, so the tick-to-trigger latency
+is unchanged. The tracker now meets setup by 115.1 ps, and its only path from an input to an output is the reset
+mask of its ready signals.
+
+The scrubber had missed setup by 11,169.8 ps with its list tiles driven across the die in one cycle. With the
+registered tree of ``sng_ram_1rw_tree`` its list tiles meet hold with the margin of 25 ps.
+
+The fan-out engine registers each membership list row next to its multipliers, which take two stages in place of
+three, so a walk still takes 5 cycles to become an update. Its clock tree reaches the 40 tile clock pins 300 to
+500 ps before the registers at the slow corner, so paths into the tiles lose that time, which their slack covers.
 
 The equivalence checks of the parser, the frame controller, the symbol lookup, the crossbar, the accumulator bank,
-the resolver, the scrubber, the NAV publisher and the register block let an x of the reference take any value, because
-the reference findings name an x constant there (in the symbol lookup, its ``unique case`` statements). The
+the resolver, the scrubber, the NAV publisher and the register block let an x of the reference take any value,
+because the reference findings name an x constant there (in the symbol lookup, its ``unique case`` statements). The
 references of the other units hold no x.
 
-``make gate-reset`` passes on the full netlist of the final RTL: every control output is known at the end of reset,
-and the lanes open 2,560 cycles after it. ``make gate-top`` passes on the same netlist: ``LatencyTest`` measured
-26 cycles from tick to trigger, as on the RTL, in 8,750 cycles and 137 s of simulation, with every trigger, NAV beat,
-counter and basket checked against the model. ``make gate-reset GATE_UNIT=sng_fanout`` was not run on the final
-fan-out engine.
+``make gate-reset`` passes on the full netlist: every control output is known at the end of reset, and the lanes
+open 2,560 cycles after it. ``make gate-top`` passes on the same netlist: ``LatencyTest`` measured 26 cycles from
+tick to trigger, as on the RTL, in 8,750 cycles and 285 s of simulation on the shared machine, with every trigger,
+NAV beat, counter and basket checked against the model. ``make gate-reset GATE_UNIT=sng_fanout`` was not run on the
+final fan-out engine.
 
 What was not run
 ----------------
 
-``make pnr`` was not run as one target. Every unit was laid out with ``make pnr-unit`` and proved with
-``make eq-unit``, the two steps that ``make pnr`` runs for each unit, on the final RTL. The layout of the whole
-design was not run, because it is far past 40,000 cells, so the margin of the whole design in layout is not known.
+The layout of the whole design was not run, because it is far past 40,000 cells, so the margin of the whole design
+in layout is not known. A path that crosses units is timed in layout only in parts, against the port delays of each
+unit, and as a whole only in ``make synth``.
