@@ -29,6 +29,10 @@ Missed targets and checks not run
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
+- ``.ci/run`` took 35 minutes on 8 cores in a clean clone, against the aim of half an hour. Its longest chain is the
+  Verilator build of the top level followed by ``top_traffic`` under coverage. In that run the mutant stage failed
+  on row 33, whose line had gone, and the row was then replaced by a new draw and run alone. The whole of
+  ``.ci/run`` was not run again after that.
 - The quick top-level bench (``top``) ran past 600 s under Verilator with coverage beside the other benches, and its
   limit became 900 s, the same as the other top-level benches of its size. When the gap tests came to wait out the
   trigger inhibit of a scanner sweep or two, it ran past 900 s as well, so ``HaltLostInGapTest`` and
@@ -70,12 +74,8 @@ Missed targets and checks not run
 Cover points not hit
 --------------------
 
-None listed. In the last run of every CI bench under Verilator (default seed, with the ``top`` bench run again on
-its own after its former time limit stopped it) 269 of 273 points were hit. Three of the four misses were the
-verdict reason bins for a length kill, which have since been removed with the length code of the verdict, because a
-length kill is found on the beat that holds byte 5 of the UDP header, before any record of the frame can be queued.
-The fourth, ``sng_leg_state_cov.c_kill_scan_skipped``, is now hit by the slice bench. The full set of benches has
-not been run again since these changes.
+None listed. In the last run of every CI bench under Verilator (``make coverage`` inside ``.ci/run``, default seed)
+276 of 276 points were hit.
 
 Open design points
 ------------------
