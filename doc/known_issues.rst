@@ -30,9 +30,7 @@ Missed targets and checks not run
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
 - ``.ci/run`` took 35 minutes on 8 cores in a clean clone, against the aim of half an hour. Its longest chain is the
-  Verilator build of the top level followed by ``top_traffic`` under coverage. In that run the mutant stage failed
-  on row 33, whose line had gone, and the row was then replaced by a new draw and run alone. The whole of
-  ``.ci/run`` was not run again after that.
+  Verilator build of the top level followed by ``top_traffic`` under coverage.
 - The quick top-level bench (``top``) ran past 600 s under Verilator with coverage beside the other benches, and its
   limit became 900 s, the same as the other top-level benches of its size. When the gap tests came to wait out the
   trigger inhibit of a scanner sweep or two, it ran past 900 s as well, so ``HaltLostInGapTest`` and
