@@ -63,7 +63,7 @@ lost, including triggers not yet sent. No verdict message is sent for a tag that
 must treat a reset as a kill of every provisional trigger.
 
 After ``rst_n`` rises, every unit with memory runs an init sweep. The sweep clears the tables listed below, and
-``STATUS.INIT_DONE`` rises when every sweep has finished, a few thousand cycles later. The register block itself has no sweep,
+``STATUS.INIT_DONE`` rises when every sweep has finished, about 5,120 cycles later (see Memory protection). The register block itself has no sweep,
 so registers can be read and written from the first cycle after reset. Until ``INIT_DONE`` is set, the lanes hold
 ``tready`` low, the table window reports busy and ignores commands, and the trigger and NAV streams stay idle.
 
@@ -74,7 +74,7 @@ so registers can be read and written from the first cycle after reset. Until ``I
    * - Table
      - After the init sweep
    * - Symbol table
-     - empty (every valid bit clear)
+     - empty (every place all zero)
    * - Leg configuration
      - all zero, so every list pointer has count 0
    * - Leg state
@@ -83,12 +83,10 @@ so registers can be read and written from the first cycle after reset. Until ``I
      - all zero
    * - Basket configuration
      - all zero, so every basket is disabled
-   * - Scrubber basket table
-     - all zero
    * - Indirection table
      - entry ``i`` selects slice ``i mod 4`` (reset value, not swept)
-   * - Membership lists, scrubber lists
-     - not cleared, contents kept
+   * - Membership lists, scrubber lists and basket words, both sets
+     - all zero
 
 Top-level ports
 ---------------
@@ -881,7 +879,7 @@ without a check. It counts ``ORDER``, and the scrubber goes on with the next bas
 
 The following table commands spoil a pass of basket ``B``: a write to ``B``'s entries or ``B``'s word in the scrubber
 tables of the set being read, a write to a membership list row with an entry for ``B``, an initialization of ``B``'s
-row, and every leg configuration write, symbol insert or delete and indirection table write, because these can move a
+row, and every leg configuration write, symbol insert, delete or write and indirection table write, because these can move a
 leg. A pass does not open while such a command is in progress. One accepted while the pass is open, up to the moment
 its check is sent, aborts it. An aborted pass counts ``RETRY`` and changes nothing in the row. The scrubber then waits
 for one drain barrier and starts a new pass of the same basket. A pass that ends for ``ORDER`` waits for a drain barrier
@@ -926,6 +924,199 @@ per basket, whatever the traffic.
 
 In a build without shadow lists the swap, weight set 1 and its tables are not built. ``BUILD.SHADOW`` then reads 0,
 ``SWAP_START`` has no effect, and commands to ``LIST1`` and ``SCRUB_LIST1`` end with ``ERROR``.
+
+Memory protection
+-----------------
+
+Every memory that holds a table the host loads, and that the block cannot rebuild by itself, stores each of its words
+as a SECDED code word. A single flipped bit in a word is corrected and two are detected. Queues and the accumulator
+rows are not protected, because they are transient or recomputed by the scrubber.
+
+.. list-table:: Protected memories
+   :header-rows: 1
+   :widths: 8 22 26 10 10 24
+
+   * - Code
+     - Memory
+     - Code word
+     - Data bits
+     - Code bits
+     - Readers
+   * - 0
+     - membership lists, both sets
+     - one list entry (``list_entry_t``)
+     - 44
+     - 51
+     - walks, host, patrol
+   * - 1
+     - leg state
+     - one leg state word, bits 165:0
+     - 166
+     - 175
+     - records, scrub reads, scanner, host
+   * - 2
+     - leg configuration
+     - one ``leg_cfg_t``
+     - 103
+     - 111
+     - records, scanner, host
+   * - 3
+     - symbol table
+     - one place: bits 76:0 of the response word (ID, leg index, valid)
+     - 77
+     - 85
+     - lookups, host commands, patrol
+   * - 4
+     - scrubber lists, both sets
+     - one ``scrub_entry_t``
+     - 48
+     - 55
+     - passes, host, patrol
+   * - 5
+     - scrubber basket words, both sets
+     - one ``scrub_basket_t``
+     - 93
+     - 101
+     - passes, host, patrol
+
+The code is an extended Hamming code. For ``k`` data bits it has ``r`` check bits, the smallest ``r`` with
+2\ :sup:`r` ≥ ``k + r + 1``, and one overall parity bit. Number the code positions from 1. Check bit ``j`` sits at
+position 2\ :sup:`j`, and data bits 0, 1, 2 and so on fill the other positions in ascending order (data bit 0 at
+position 3, bit 1 at 5, bit 2 at 6, bit 3 at 7, bit 4 at 9). Check bit ``j`` is the XOR of every data bit whose position
+has bit ``j`` set. The parity bit is the XOR of all data and check bits. A stored code word holds the data in its low
+``k`` bits, check bit ``j`` in bit ``k + j`` and the parity bit in bit ``k + r``. The all-zero word is therefore a code
+word.
+
+A reader computes the syndrome, check bit ``j`` of the stored word XOR the check bit recomputed from the stored data,
+and the parity of the whole stored word. With even parity and a zero syndrome the word is clean. With odd parity the
+word has a correctable error: a zero syndrome names the parity bit, and any other syndrome names the position of the
+flipped bit. With even parity and a non-zero syndrome, or odd parity and a syndrome past the last position, the error
+is uncorrectable.
+
+A RAM row holds several code words in ascending order of their addresses from bit 0. A membership list row holds entry
+0's code word in bits 50:0 and entry 1's in bits 101:51. A symbol table bucket holds slot 0 in bits 84:0 and slot 1 in
+bits 169:85. Every other protected row holds one code word.
+
+After reset every protected word of both weight sets holds the all-zero code word. The init sweeps take the cycles
+below, and ``STATUS.INIT_DONE`` rises when the longest has ended. No write ever changes only part of a code word. A
+symbol delete, for example, rewrites the whole place.
+
+.. list-table:: Init sweeps
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Memory
+     - Sweep, cycles after reset
+   * - membership lists, both sets at once
+     - 5,120
+   * - leg state and leg configuration
+     - 2,560
+   * - symbol table
+     - 1,024
+   * - scrubber lists and basket words, both sets
+     - at most 5,120
+
+Correctable errors
+~~~~~~~~~~~~~~~~~~
+
+A reader uses the corrected word, so the block behaves exactly as it would without the error. The operation may take
+a few cycles longer. Each read that finds an error counts it in the ``CORRECTED`` counter of the memory, writes the
+memory, slice, weight set and address to ``ECC_CORR_LOG`` and sets the ``ECC_CORRECTED`` interrupt. A word read
+several times before it is repaired counts each time.
+
+The owner of a memory repairs it by writing the corrected word back.
+
+- Leg state and leg configuration are written back by the staleness scanner, whose visit reads both words of the leg.
+  A record that writes its leg's state word also repairs that word.
+- The fan-out engines, the symbol lookups and the scrubber each run a patrol. While ``PATROL_INTERVAL`` is not 0, the
+  patrol reads one row of its memories every ``PATROL_INTERVAL`` cycles, visits every row in turn and wraps around.
+  A fan-out patrol covers both list sets of its slice (10,240 rows), a lookup patrol both ways of its slice's symbol
+  table (2,048 bucket rows), and the scrubber's patrol both sets of its lists and basket words (67,584 rows). A patrol
+  read takes a cycle in which the memory's port is free, or a forced cycle after 64 cycles of waiting. A forced cycle
+  delays one walk cycle, or makes the slice refuse a record for one cycle, so a patrol delays its unit by at most one
+  cycle in 65. When the row it read has a correctable error, the patrol writes the corrected row back.
+
+A write-back is dropped if any other write reached the same RAM row between the read and the write-back, so it never
+overwrites newer data in either half of a row.
+
+A host read returns the corrected word and is not written back.
+
+Uncorrectable errors
+~~~~~~~~~~~~~~~~~~~~
+
+A word with an uncorrectable error is never used. Each read that finds one counts it in the ``UNCORRECTABLE`` counter of
+the memory and sets the ``ECC_UNCORRECTABLE`` interrupt. ``ECC_UNCORR_LOG`` holds the first such error since
+``ECC_STATUS.UNCORRECTABLE`` was last cleared. What the reader does instead is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Memory
+     - Reader
+     - Action
+   * - membership list
+     - walk
+     - the entry makes no update, and the walk goes on with the next entry
+   * - leg state or configuration
+     - record
+     - the record is dropped (``ECC_DROP``), the leg is left as it is, and a gap is declared on the record's channel
+   * - leg state or configuration
+     - scanner
+     - the leg is skipped in this sweep
+   * - leg state
+     - scrub read
+     - the pass ends without a check and counts ``RETRY``, and the basket is checked again in the next round
+   * - symbol table
+     - lookup
+     - the place never matches, and a record that finds no match while one of its two buckets holds a bad place is
+       dropped (``ECC_DROP``) and declares a gap on its channel
+   * - symbol table
+     - host command
+     - an insert counts the place as held, and a search or delete never matches it, until a symbol write at the place
+       rewrites it
+   * - scrubber list or basket word
+     - pass
+     - the pass ends without a check, waits for a drain barrier and the scrubber goes on with the next basket, and a
+       swap leaves the basket rebuilding
+   * - any
+     - patrol
+     - nothing is written back
+   * - any
+     - host read
+     - the command ends with ``ECC_ERROR`` and returns the stored data bits as they are
+
+A gap declared for a lost record is handled as a gap that the sequencer declares itself. The channel's gap epoch
+advances, the slices learn of it, ``GAP`` counts on the lane that the record came from, the gap interrupt is set, and
+the trigger inhibit holds until every scanner has finished a sweep begun after the gap. The channel's sequence state
+does not change. The legs of the channel are then suspect until a snapshot rebuilds them, so a lost halt cannot leave
+its leg looking fresh. The slice holds the trigger inhibit from the cycle in which it loses the record until the gap's
+own inhibit has taken over.
+
+An uncorrectable error found in a membership list of either set, a leg state word or a leg configuration, by any
+reader, sets ``ECC_STATUS.UNCORRECTABLE``. While it is set, the trigger inhibit holds. It is in force at the resolver
+before any update that a lost list entry's update would have preceded is evaluated. The scrubber tables and the symbol
+table do not set it.
+
+Once you have rewritten the bad word, write 1 to ``ECC_STATUS.UNCORRECTABLE``. The bit clears, the inhibit ends and
+every basket is marked rebuilding. A rebuilding basket never fires. Any scrub pass over a rebuilding basket is a
+rebuild, whose check always writes the recomputed values plus the capture row, sets the slot mask and slot counts as a
+swap's check does, and clears rebuilding. A rebuild counts neither ``PASS`` nor ``CORRECT``. So each basket fires
+again once its own rebuild has been applied, and a pass that ends without a check leaves its basket rebuilding for the
+next round. While ``SCRUB_ENABLE`` is clear the baskets stay rebuilding, and you can end it for one basket by
+initializing its row with rebuilding clear. Writing 1 to the bit while it is clear does nothing.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+``ECC_INJECT`` lets software test its handlers. Write it with ``ARMED`` set, a table code in ``TABLE`` and one or two
+bit numbers. The next command that writes to that table, in any slice, stores its code word with bit ``BIT0`` flipped
+and, when ``TWO`` is set, bit ``BIT1`` as well. ``ARMED`` then clears. A refused command also clears it and writes
+nothing. The bit numbers count from bit 0 of the stored code word, check and parity bits included. For a list row they
+count over the whole row, bits 0 to 101, and for a symbol command they count over the place that the command writes
+for its own ID (an insert's new place, a delete's cleared place, or a symbol write's place). A bit number past the end
+of the word flips nothing. The commands that write are a write, an insert and a delete. A leg state write flips bits
+of the word it stores, also when it sets only the reference.
 
 NAV publisher
 -------------
@@ -1086,17 +1277,49 @@ Registers are 32 bits wide, at 4-byte offsets. Unlisted bits read 0 and ignore w
      - ``TBL_STATUS``
      - RO
      - 0x1
-     - 0 ``BUSY``, 1 ``ERROR``, 2 ``IGNORED``, 3 ``TIMEOUT``
+     - 0 ``BUSY``, 1 ``ERROR``, 2 ``IGNORED``, 3 ``TIMEOUT``, 4 ``ECC_ERROR``
    * - 0x0090 + 4k
      - ``TBL_DATA<k>``
      - RW
      - 0
      - table word bits ``32k+31:32k``, ``k`` 0 to 5
+   * - 0x0100
+     - ``ECC_STATUS``
+     - W1C
+     - 0
+     - 0 ``UNCORRECTABLE`` (see Memory protection)
+   * - 0x0104
+     - ``PATROL_INTERVAL``
+     - RW
+     - 0
+     - 15:0 cycles between two patrol reads of a unit, 0 off
+   * - 0x0108
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - 7:0 ``BIT0``, 15:8 ``BIT1``, 16 ``TWO``, 23:20 ``TABLE``, 31 ``ARMED`` (cleared when used)
+   * - 0x010C
+     - ``ECC_CORR_LOG``
+     - RO
+     - 0
+     - last corrected error, in the log layout below
+   * - 0x0110
+     - ``ECC_UNCORR_LOG``
+     - RO
+     - 0
+     - first uncorrectable error since ``ECC_STATUS.UNCORRECTABLE`` was cleared, in the log layout below
    * - 0x1000
      - counters
      - RW
      - 0
      - event counters, see below
+
+An ECC log holds 15:0 ``ADDR``, 17:16 ``SLICE`` (0 for the scrubber), 18 ``SET`` (the weight set, 0 for the leg and
+symbol memories), 22:20 ``MEMORY`` (the code of the memory) and 31 ``VALID``. ``ADDR`` is the table address of the word:
+the row times two plus the entry for a list entry, the leg for leg state and configuration, the place (bit 11 way, bits
+10:1 bucket, bit 0 slot) for the symbol table, the entry for a scrubber list and the basket for a basket word. Writing
+1 to ``ECC_STATUS.UNCORRECTABLE`` while it is set clears ``VALID`` of ``ECC_UNCORR_LOG``. When several errors are found
+in one cycle, a log takes the one with the lowest memory code, then the lowest slice.
 
 Interrupts
 ~~~~~~~~~~
@@ -1131,6 +1354,12 @@ after the bit.
    * - 5
      - ``TABLE_DONE``
      - the end of a table command
+   * - 6
+     - ``ECC_CORRECTED``
+     - a correctable error found by any reader
+   * - 7
+     - ``ECC_UNCORRECTABLE``
+     - an uncorrectable error found by any reader
 
 Counters
 ~~~~~~~~
@@ -1161,7 +1390,7 @@ event ``e`` of group instance ``i`` is at ``base + i * stride + 4 * e``.
      - 0x1200
      - 0x40
      - ``LOOKUP_MISS``, ``INSERT_FAIL``, ``CHANNEL``, ``SUSPECT``, ``ZERO``, ``CROSSED``, ``BAND``,
-       ``NO_REFERENCE``, ``KILLED``, ``STALE``, ``UNDO``
+       ``NO_REFERENCE``, ``KILLED``, ``STALE``, ``UNDO``, ``ECC_DROP``
    * - output
      - 0x1300
      - 
@@ -1170,6 +1399,10 @@ event ``e`` of group instance ``i`` is at ``base + i * stride + 4 * e``.
      - 0x1380
      - 
      - ``PASS``, ``CORRECT``, ``RETRY``, ``SWAP``, ``ORDER``
+   * - ECC, per memory code
+     - 0x1400
+     - 0x08
+     - ``CORRECTED``, ``UNCORRECTABLE``
 
 A sequencer event counts on the lane that the record came from. Addresses between the counters of a group return
 ``SLVERR``.
@@ -1192,7 +1425,8 @@ waits one more cycle for the scrubber's verdict before it sends the command.
 
 ``BUSY`` is set from the ``TBL_CMD`` write until the command completes, and also while ``INIT_DONE`` is clear. A
 ``TBL_CMD`` write while busy is ignored and sets ``IGNORED``, and ``TBL_DATA`` writes while busy are ignored too. Each
-accepted command clears ``ERROR``, ``IGNORED`` and ``TIMEOUT``. ``ERROR`` is set when the table refuses the command,
+accepted command clears ``ERROR``, ``IGNORED``, ``TIMEOUT`` and ``ECC_ERROR``. ``ECC_ERROR`` is set when the command
+read a word with an uncorrectable error (see Memory protection). ``ERROR`` is set when the table refuses the command,
 when the table code or the operation is not listed below, or when the address is past the end of the table, and in the
 last three cases no table is touched. A command that gets no answer within 8,192 cycles ends with ``TIMEOUT`` and
 ``ERROR``. These cycles are counted from the first cycle that the command is offered to its table, plus any cycles in
@@ -1214,7 +1448,7 @@ the others.
      - 0
      - symbol lookup
      - see the symbol table
-     - read (0), insert (2), delete (3)
+     - read (0), write (1), insert (2), delete (3)
    * - ``LEG_CONFIG``
      - 1
      - leg state
@@ -1278,6 +1512,11 @@ For an insert or delete, ``TBL_DATA`` holds the ID in bits 63:0 and, for an inse
 read takes an address with bit 15 clear to read one place of the table (bit 11 way, bits 10:1 bucket, bit 0 slot), or
 with bit 15 set to search for the ID in ``TBL_DATA`` bits 63:0. Bits 14:12 are ignored. An insert of an ID that is
 already present moves it to the new leg index. A search or delete of an absent ID ends with ``ERROR``.
+
+A write takes an address with bit 15 clear and stores bits 76:0 of ``TBL_DATA`` (ID, leg index, valid) as the whole
+place, whatever the place held. It is meant for repairing a place with an uncorrectable error, and writing it with
+valid clear empties the place. A write with bit 15 set ends with ``ERROR``. A write answers like a read of the place,
+with the new entry.
 
 .. list-table:: Response word
    :header-rows: 1
@@ -1352,7 +1591,9 @@ Leg state word
 A read returns the committed state. A write with bit 191 clear sets the reference price from bits 127:96 and
 reference-valid from bit 161, and ignores every other bit, so writing bit 161 as 0 clears reference-valid. A write with
 bit 191 set writes every field in bits 165:0 as given, and is meant for bringing a leg up before its baskets are
-initialized. A write to a leg that is in the speculation buffer is refused with ``ERROR`` and changes nothing. Read
+initialized. A write to a leg that is in the speculation buffer is refused with ``ERROR`` and changes nothing. A write with bit 191
+clear to a leg whose stored word has an uncorrectable error is refused with ``ERROR`` and ``ECC_ERROR`` and changes
+nothing, so repair such a word with bit 191 set. Read
 the word again (bit 166 shows the leg in the buffer) and retry once the frame's verdict has cleared the leg.
 
 .. list-table::
@@ -1607,6 +1848,12 @@ Requests that meet
    * - scrub pass and a table command that spoils it
      - before the check is sent, the pass is aborted and retried; after it, the command is held with ``BUSY`` set
        until the check has been applied
+   * - patrol write-back and a host write to the same RAM row
+     - the write-back is dropped, so the host's data is kept in both halves of the row
+   * - patrol read and a lookup or walk
+     - the patrol waits for a free cycle, or takes a forced one after 64 cycles
+   * - uncorrectable error and a write of 1 to ``ECC_STATUS.UNCORRECTABLE`` in one cycle
+     - the bit stays set
    * - counter event and clear in one cycle
      - counter reads 1
    * - interrupt event and its write-one-to-clear in one cycle

@@ -168,6 +168,7 @@ package sng_pkg;
     logic [GAP_EPOCH_W-1:0] gap_epoch;
     order_t                 order;
     logic [LEG_W-1:0]       leg;
+    logic                   lost;
   } leg_rec_t;
 
   // Gap epoch of a channel, broadcast from the tracker to the slices when a gap is declared
@@ -314,15 +315,27 @@ package sng_pkg;
     HOST_DELETE = 2'd3
   } host_op_e;
 
+  // Bits of a stored code word that a host write flips, armed by ECC_INJECT
+  localparam int unsigned ECC_BIT_W = 8;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 two;
+    logic [ECC_BIT_W-1:0] bit0;
+    logic [ECC_BIT_W-1:0] bit1;
+  } ecc_flip_t;
+
   typedef struct packed {
     host_op_e               op;
     logic [3:0]             table_sel;
     logic [HOST_ADDR_W-1:0] addr;
     logic [HOST_DATA_W-1:0] wdata;
+    ecc_flip_t              flip;
   } host_req_t;
 
   typedef struct packed {
     logic                   error;
+    logic                   ecc_error;
     logic [HOST_DATA_W-1:0] rdata;
   } host_rsp_t;
 
@@ -391,6 +404,7 @@ package sng_pkg;
     logic [15:0]            scrub_interval;
     logic                   publish_enable;
     logic [15:0]            publish_interval;
+    logic [15:0]            patrol_interval;
   } cfg_t;
 
   // Row of an accumulator bank
@@ -510,6 +524,7 @@ package sng_pkg;
     EV_SLICE_KILLED,
     EV_SLICE_STALE,
     EV_SLICE_UNDO,
+    EV_SLICE_ECC_DROP,
     EV_SLICE_COUNT
   } slice_event_e;
 
@@ -532,6 +547,71 @@ package sng_pkg;
 
   // Bits of the drain feedback that each unit sends to the frame controller
   localparam int unsigned SWEEP_TOKEN_W = 2;
+
+  // ECC: extended Hamming SECDED over each protected word
+  // Check bit j sits at code position 2^j and data bits fill the other positions from 3 upwards. A stored code word
+  // holds the data in its low bits, then the check bits, then the overall parity bit.
+  function automatic int unsigned ecc_check_w(input int unsigned data_w);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_w + r + 1) begin
+      r++;
+    end
+    return r;
+  endfunction
+
+  function automatic int unsigned ecc_code_w(input int unsigned data_w);
+    return data_w + ecc_check_w(data_w) + 1;
+  endfunction
+
+  // Protected words and their code widths
+  localparam int unsigned SYM_SLOT_W = 1 + LEG_W + ID_W;
+  localparam int unsigned LEG_STATE_DATA_W = 166;
+  localparam int unsigned LEG_CFG_DATA_W = $bits(leg_cfg_t);
+  localparam int unsigned SCRUB_ENTRY_W = $bits(scrub_entry_t);
+  localparam int unsigned SCRUB_BASKET_W = $bits(scrub_basket_t);
+  localparam int unsigned LIST_CODE_W = ecc_code_w(LIST_ENTRY_W);
+  localparam int unsigned LEG_WORD_CODE_W = ecc_code_w(LEG_STATE_DATA_W);
+  localparam int unsigned LEG_CFG_CODE_W = ecc_code_w(LEG_CFG_DATA_W);
+  localparam int unsigned SYM_SLOT_CODE_W = ecc_code_w(SYM_SLOT_W);
+  localparam int unsigned SCRUB_ENTRY_CODE_W = ecc_code_w(SCRUB_ENTRY_W);
+  localparam int unsigned SCRUB_BASKET_CODE_W = ecc_code_w(SCRUB_BASKET_W);
+
+  // Memory codes of the ECC counters and logs
+  typedef enum logic [2:0] {
+    ECC_MEM_LIST         = 3'd0,
+    ECC_MEM_LEG_STATE    = 3'd1,
+    ECC_MEM_LEG_CONFIG   = 3'd2,
+    ECC_MEM_SYMBOL       = 3'd3,
+    ECC_MEM_SCRUB_LIST   = 3'd4,
+    ECC_MEM_SCRUB_BASKET = 3'd5
+  } ecc_mem_e;
+
+  localparam int unsigned ECC_MEMS = 6;
+  localparam int unsigned ECC_ADDR_W = 16;
+
+  // One error found by a reader, reported to the register block
+  typedef struct packed {
+    logic                  valid;
+    logic                  uncorrectable;
+    ecc_mem_e              mem;
+    logic                  set;
+    logic [SLICE_W-1:0]    slice;
+    logic [ECC_ADDR_W-1:0] addr;
+  } ecc_report_t;
+
+  // Errors a unit can report in one cycle
+  localparam int unsigned ECC_REPORTS = 4;
+
+  // Gap request of a slice that lost a record to an uncorrectable word
+  typedef struct packed {
+    logic              venue;
+    logic [CHAN_W-1:0] channel;
+    logic [LANE_W-1:0] lane;
+  } ecc_gap_t;
+
+  // Patrol: a forced port slot after this many cycles of waiting
+  localparam int unsigned PATROL_WAIT = 64;
 
   // Cuckoo and slice hashes: each output bit is the parity of the ID under one fixed mask
   localparam logic [ID_W-1:0] HASH_MASK[28] = '{

@@ -34,6 +34,11 @@ package sng_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TBL_CMD = 16'h0080;
   localparam logic [REG_ADDR_W-1:0] REG_TBL_STATUS = 16'h0084;
   localparam logic [REG_ADDR_W-1:0] REG_TBL_DATA = 16'h0090;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_STATUS = 16'h0100;
+  localparam logic [REG_ADDR_W-1:0] REG_PATROL_INTERVAL = 16'h0104;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_INJECT = 16'h0108;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_CORR_LOG = 16'h010C;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_UNCORR_LOG = 16'h0110;
 
   localparam int unsigned SINGLE_REGISTERS = 20;
   localparam logic [REG_ADDR_W-1:0] SINGLE_REGISTER_OFFSETS[SINGLE_REGISTERS] = '{
@@ -69,6 +74,15 @@ package sng_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] CNT_OUT_BASE = 16'h1300;
   localparam logic [REG_ADDR_W-1:0] CNT_SCRUB_BASE = 16'h1380;
   localparam int unsigned CNT_SCRUB_STRIDE = 'h20;
+  localparam logic [REG_ADDR_W-1:0] CNT_ECC_BASE = 16'h1400;
+  localparam int unsigned CNT_ECC_STRIDE = 'h08;
+
+  // ECC counter events, one pair per memory code
+  typedef enum int unsigned {
+    EV_ECC_CORRECTED,
+    EV_ECC_UNCORRECTABLE,
+    EV_ECC_COUNT
+  } ecc_event_e;
 
   // Register fields
   localparam int unsigned CTRL_TRIGGER_ENABLE = 0;
@@ -84,6 +98,29 @@ package sng_regs_pkg;
   localparam int unsigned SCRUB_STATUS_BASKET = 0;
   localparam int unsigned SCRUB_STATUS_PASS_OPEN = 16;
   localparam int unsigned SCRUB_STATUS_SWAPPING = 17;
+  localparam int unsigned ECC_STATUS_UNCORRECTABLE = 0;
+
+  // ECC injection register
+  typedef struct packed {
+    logic                 armed;
+    logic [6:0]           reserved_high;
+    logic [3:0]           table_sel;
+    logic [2:0]           reserved_low;
+    logic                 two;
+    logic [ECC_BIT_W-1:0] bit1;
+    logic [ECC_BIT_W-1:0] bit0;
+  } ecc_inject_reg_t;
+
+  // ECC log registers
+  typedef struct packed {
+    logic                  valid;
+    logic [7:0]            reserved_high;
+    ecc_mem_e              mem;
+    logic                  reserved_low;
+    logic                  set;
+    logic [SLICE_W-1:0]    slice;
+    logic [ECC_ADDR_W-1:0] addr;
+  } ecc_log_reg_t;
 
   // Reset values
   localparam logic [15:0] MAX_FRAME_RESET = 16'd1522;
@@ -99,6 +136,8 @@ package sng_regs_pkg;
     IRQ_INSERT_FAIL,
     IRQ_FRAME_KILL,
     IRQ_TABLE_DONE,
+    IRQ_ECC_CORRECTED,
+    IRQ_ECC_UNCORRECTABLE,
     IRQ_COUNT
   } irq_source_e;
 
@@ -116,6 +155,7 @@ package sng_regs_pkg;
   localparam int unsigned TBL_STATUS_ERROR = 1;
   localparam int unsigned TBL_STATUS_IGNORED = 2;
   localparam int unsigned TBL_STATUS_TIMEOUT = 3;
+  localparam int unsigned TBL_STATUS_ECC_ERROR = 4;
 
   localparam int unsigned TBL_DATA_WORDS = HOST_DATA_W / REG_DATA_W;
   localparam int unsigned TBL_TIMEOUT_CYCLES = 8192;

@@ -9,6 +9,10 @@ rtl/sng_leg_read_if.sv
 rtl/sng_wset_if.sv
 rtl/sng_fix_if.sv
 rtl/sng_table_note_if.sv
+rtl/sng_ecc_if.sv
+rtl/sng_ecc_ctl_if.sv
+rtl/sng_secded_enc.sv
+rtl/sng_secded_dec.sv
 rtl/sng_ram_1rw.sv
 rtl/sng_ram_1rw_tree.sv
 rtl/sng_ram_1r1w.sv

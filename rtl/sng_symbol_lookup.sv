@@ -154,7 +154,8 @@ module sng_symbol_lookup
           venue_onehot: look_venue_q,
           gap_epoch: look_gap_q,
           order: look_order_q,
-          leg: look_leg
+          leg: look_leg,
+          lost: 1'b0
       };
 
   assign push = look_valid_q && look_hit;

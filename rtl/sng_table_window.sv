@@ -292,7 +292,7 @@ module sng_table_window
     end
   end
 
-  assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data};
+  assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data, flip: '0};
 
   // Announce every started command a cycle after it is taken, once the registers hold it
   // The scrubber's verdict on it arrives a cycle later, and the command waits in WINDOW_VERDICT while it is held.

@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sng_pkg.sv" -match "*Bits of function va
 
 // Without the NAV publisher the NAV stream stays idle, so its ready is not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sng_top.sv" -match "*Signal is not used: 'm_nav_tready'*"
+
+// The basket configuration carries no ECC, so the resolver reads no injection field of a table command
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sng_resolver.sv" -match "*Bits of signal are not used: 'host_req'*"
