@@ -13,7 +13,7 @@ prove: abc pdr
 reach: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top sng_frame_ctl_formal sng_pkg.sv sng_frame_ctl_pkg.sv sng_ctl_if.sv sng_drain_if.sv sng_pulse_if.sv sng_stream_if.sv sng_track_if.sv sng_frame_ctl.sv sng_frame_ctl_chk.sv sng_frame_ctl_formal.sv
+read_slang -D FORMAL --top sng_frame_ctl_formal sng_pkg.sv sng_frame_ctl_pkg.sv sng_ctl_if.sv sng_drain_if.sv sng_ecc_if.sv sng_ecc_ctl_if.sv sng_secded_enc.sv sng_secded_dec.sv sng_pulse_if.sv sng_stream_if.sv sng_track_if.sv sng_frame_ctl.sv sng_frame_ctl_chk.sv sng_frame_ctl_formal.sv
 prep -top sng_frame_ctl_formal
 
 [files]
@@ -21,6 +21,10 @@ prep -top sng_frame_ctl_formal
 ../rtl/sng_frame_ctl_pkg.sv
 ../rtl/sng_ctl_if.sv
 ../rtl/sng_drain_if.sv
+../rtl/sng_ecc_if.sv
+../rtl/sng_ecc_ctl_if.sv
+../rtl/sng_secded_enc.sv
+../rtl/sng_secded_dec.sv
 ../rtl/sng_pulse_if.sv
 ../rtl/sng_stream_if.sv
 ../rtl/sng_track_if.sv

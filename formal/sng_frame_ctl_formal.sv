@@ -63,6 +63,14 @@ module sng_frame_ctl_formal
       .rst_n(rst_n)
   );
 
+  sng_ecc_ctl_if ecc_ctl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign ecc_ctl.inhibit     = 1'b0;
+  assign ecc_ctl.rebuild_all = 1'b0;
+
   sng_frame_ctl #(
       .DRAIN_SOURCES(1),
       .SWEEP_UNITS  (1'b0),
@@ -76,7 +84,8 @@ module sng_frame_ctl_formal
       .verdict    (verdict),
       .frames     (frames),
       .verdict_msg(verdict_msg),
-      .trig_sent  (trig_sent)
+      .trig_sent  (trig_sent),
+      .ecc_ctl    (ecc_ctl)
   );
 
   // Lane state of the abstract sequencer: the frame in use and one closed frame still without its verdict

@@ -68,6 +68,19 @@ module sng_leg_state_formal
   logic [EV_SLICE_COUNT-1:0] events;
   logic                      init_done;
 
+  sng_ecc_if ecc (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sng_stream_if #(
+      .T(ecc_gap_t)
+  ) ecc_gap (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign ecc_gap.ready = 1'b1;
+
   sng_leg_state #(
       .LEGS(PROOF_LEGS)
   ) u_dut (
@@ -81,6 +94,8 @@ module sng_leg_state_formal
       .host     (host),
       .scrub    (scrub),
       .drain    (drain),
+      .ecc      (ecc),
+      .ecc_gap  (ecc_gap),
       .events   (events),
       .init_done(init_done)
   );

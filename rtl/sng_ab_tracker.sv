@@ -15,6 +15,7 @@ module sng_ab_tracker
     sng_pulse_if.dst  verdict  [ LANES],
     sng_stream_if.src slice_out[SLICES],
     sng_pulse_if.src  gap_note [SLICES],
+    sng_stream_if.dst ecc_gap  [SLICES],
     sng_ctl_if.unit   ctl,
     sng_drain_if.unit drain,
 
@@ -240,6 +241,11 @@ module sng_ab_tracker
         rsp_q.error <= 1'b1;
       end
     end
+  end
+
+  // Gap requests of the slices (not built yet)
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_ecc_gap
+    assign ecc_gap[slice].ready = 1'b0;
   end
 
 endmodule

@@ -14,6 +14,7 @@ module sng_accum_bank
            sng_bg_if.bank    bg,
            sng_stream_if.src eval_out,
            sng_drain_if.unit drain,
+           sng_ecc_ctl_if.unit ecc_ctl,
     output logic             init_done
 );
 

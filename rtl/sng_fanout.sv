@@ -8,11 +8,13 @@ module sng_fanout
     input  logic              clk,
     input  logic              rst_n,
            sng_ctl_if.unit    ctl,
+    input  cfg_t              cfg,
            sng_stream_if.dst  walk_in,
            sng_stream_if.src  upd_out  [2],
            sng_host_if.unit   host,
            sng_wset_if.engine wset,
            sng_drain_if.unit  drain,
+           sng_ecc_if.unit    ecc,
     output logic              init_done
 );
 
@@ -352,5 +354,8 @@ module sng_fanout
   assign drain.inhibit_epoch = ctl.epoch;
   assign drain.sweep_done    = 1'b1;
   assign drain.sweep_token   = ctl.sweep_token;
+
+  // ECC reports (not built yet)
+  assign ecc.report = '0;
 
 endmodule

@@ -20,7 +20,9 @@ module sng_frame_ctl
     sng_track_if.ctl frames,
 
     sng_stream_if.src verdict_msg,
-    sng_pulse_if.dst  trig_sent
+    sng_pulse_if.dst  trig_sent,
+
+    sng_ecc_ctl_if.unit ecc_ctl
 );
 
   track_to_ctl_t track;
@@ -441,7 +443,7 @@ module sng_frame_ctl
   assign ctl.slot_release = release_q;
   assign ctl.epoch = epoch_q;
   assign ctl.drained = drained;
-  assign ctl.inhibit = |inhibit_q || sweep_q;
+  assign ctl.inhibit = |inhibit_q || sweep_q || ecc_ctl.inhibit;
   assign ctl.gap_sweep = sweep_q;
   assign ctl.sweep_token = token_q;
 

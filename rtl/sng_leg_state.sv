@@ -16,6 +16,8 @@ module sng_leg_state
            sng_host_if.unit                           host,
            sng_leg_read_if.slice                      scrub,
            sng_drain_if.unit                          drain,
+           sng_ecc_if.unit                            ecc,
+           sng_stream_if.src                          ecc_gap,
     output logic                 [EV_SLICE_COUNT-1:0] events,
     output logic                                      init_done
 );
@@ -426,5 +428,10 @@ module sng_leg_state
       scrub.rsp <= s2.view;
     end
   end
+
+  // ECC reports and gap requests (not built yet)
+  assign ecc.report = '0;
+  assign ecc_gap.valid = 1'b0;
+  assign ecc_gap.data = '0;
 
 endmodule

@@ -480,6 +480,7 @@ package sng_pkg;
     logic                      counted_fresh;
     logic                      speculative;
     logic [SLOT_W-1:0]         slot;
+    logic                      ecc_bad;
   } leg_view_t;
 
   // Event pulses, one counter each in the register block
@@ -602,6 +603,13 @@ package sng_pkg;
 
   // Errors a unit can report in one cycle
   localparam int unsigned ECC_REPORTS = 4;
+
+  // Units that report ECC errors, in the order of the register block's array
+  localparam int unsigned ECC_UNITS = 3 * SLICES + 1;
+  localparam int unsigned EU_LOOKUP = 0;
+  localparam int unsigned EU_LEG = SLICES;
+  localparam int unsigned EU_FANOUT = 2 * SLICES;
+  localparam int unsigned EU_SCRUB = 3 * SLICES;
 
   // Gap request of a slice that lost a record to an uncorrectable word
   typedef struct packed {

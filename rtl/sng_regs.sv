@@ -55,7 +55,11 @@ module sng_regs
     input  logic          init_done,
     input  logic          swap_active,
     input  scrub_status_t scrub_status,
-    output logic          irq
+
+    sng_ecc_if.regs     ecc    [ECC_UNITS],
+    sng_ecc_ctl_if.regs ecc_ctl,
+
+    output logic irq
 );
 
   localparam int unsigned DATA_INDEX_W = $clog2(TBL_DATA_WORDS);
@@ -621,5 +625,9 @@ module sng_regs
     cfg.publish_enable = ctrl[CTRL_PUBLISH_ENABLE] && NAV_PUB_EN;
     cfg.publish_interval = publish_interval;
   end
+
+  // ECC status (not built yet)
+  assign ecc_ctl.inhibit = 1'b0;
+  assign ecc_ctl.rebuild_all = 1'b0;
 
 endmodule

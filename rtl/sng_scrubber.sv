@@ -18,6 +18,7 @@ module sng_scrubber
            sng_wset_if.ctl                                 wset,
            sng_host_if.unit                                host,
            sng_table_note_if.scrubber                      note,
+           sng_ecc_if.unit                                 ecc,
     output logic                      [EV_SCRUB_COUNT-1:0] events,
     output scrub_status_t                                  status,
     output logic                                           init_done
@@ -711,5 +712,8 @@ module sng_scrubber
           pass_open: pass_open_q,
           swapping: SHADOW_EN && swap_active_q
       };
+
+  // ECC reports (not built yet)
+  assign ecc.report = '0;
 
 endmodule

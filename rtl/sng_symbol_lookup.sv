@@ -6,10 +6,12 @@ module sng_symbol_lookup
 (
     input  logic                                  clk,
     input  logic                                  rst_n,
+    input  cfg_t                                  cfg,
            sng_stream_if.dst                      rec_in,
            sng_stream_if.src                      rec_out,
            sng_host_if.unit                       host,
            sng_drain_if.unit                      drain,
+           sng_ecc_if.unit                        ecc,
     output logic             [EV_SLICE_COUNT-1:0] events,
     output logic                                  init_done
 );
@@ -217,5 +219,8 @@ module sng_symbol_lookup
     events[EV_SLICE_LOOKUP_MISS] = miss_q;
     events[EV_SLICE_INSERT_FAIL] = insert_fail;
   end
+
+  // ECC reports (not built yet)
+  assign ecc.report = '0;
 
 endmodule

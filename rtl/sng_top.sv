@@ -178,6 +178,20 @@ module sng_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  sng_ecc_if ecc[ECC_UNITS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sng_stream_if #(
+      .T(ecc_gap_t)
+  ) ecc_gap[SLICES] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sng_ecc_ctl_if ecc_ctl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Host access
   sng_host_if lookup_host[SLICES] (
@@ -291,6 +305,7 @@ module sng_top
       .verdict    (verdict),
       .slice_out  (slice_rec),
       .gap_note   (gap_note),
+      .ecc_gap    (ecc_gap),
       .frames     (frame_link),
       .host       (tracker_host),
       .drain      (drain[DRAIN_TRACKER]),
@@ -309,7 +324,8 @@ module sng_top
       .verdict    (verdict),
       .frames     (frame_link),
       .verdict_msg(verdict_msg),
-      .trig_sent  (trig_sent)
+      .trig_sent  (trig_sent),
+      .ecc_ctl    (ecc_ctl)
   );
 
   // Pricing slices
@@ -317,10 +333,12 @@ module sng_top
     sng_symbol_lookup u_lookup (
         .clk      (clk),
         .rst_n    (rst_n),
+        .cfg      (cfg),
         .rec_in   (slice_rec[slice]),
         .rec_out  (leg_rec[slice]),
         .host     (lookup_host[slice]),
         .drain    (drain[DRAIN_LOOKUP+slice]),
+        .ecc      (ecc[EU_LOOKUP+slice]),
         .events   (lookup_events[slice]),
         .init_done(lookup_init_done[slice])
     );
@@ -336,6 +354,8 @@ module sng_top
         .host     (leg_host[slice]),
         .scrub    (leg_read[slice]),
         .drain    (drain[DRAIN_LEG+slice]),
+        .ecc      (ecc[EU_LEG+slice]),
+        .ecc_gap  (ecc_gap[slice]),
         .events   (leg_events[slice]),
         .init_done(leg_init_done[slice])
     );
@@ -345,12 +365,14 @@ module sng_top
     ) u_fanout (
         .clk      (clk),
         .rst_n    (rst_n),
+        .cfg      (cfg),
         .ctl      (ctl),
         .walk_in  (walk[slice]),
         .upd_out  (xbar_in[2*slice:2*slice+1]),
         .host     (fanout_host[slice]),
         .wset     (wset),
         .drain    (drain[DRAIN_FANOUT+slice]),
+        .ecc      (ecc[EU_FANOUT+slice]),
         .init_done(fanout_init_done[slice])
     );
 
@@ -386,6 +408,7 @@ module sng_top
         .bg       (bank_bg[bank]),
         .eval_out (bank_eval[bank]),
         .drain    (drain[DRAIN_BANK+bank]),
+        .ecc_ctl  (ecc_ctl),
         .init_done(bank_init_done[bank])
     );
 
@@ -452,6 +475,7 @@ module sng_top
       .wset     (wset),
       .host     (scrub_host),
       .note     (table_note),
+      .ecc      (ecc[EU_SCRUB]),
       .events   (scrub_events),
       .status   (scrub_status),
       .init_done(scrub_init_done)
@@ -501,6 +525,8 @@ module sng_top
       .init_done     (init_done),
       .swap_active   (wset.swap_active),
       .scrub_status  (scrub_status),
+      .ecc           (ecc),
+      .ecc_ctl       (ecc_ctl),
       .irq           (irq)
   );
 

@@ -87,6 +87,14 @@ module sng_bank_harness
   assign eval_out.ready   = eval_ready;
   assign busy             = drain.busy;
 
+  sng_ecc_ctl_if ecc_ctl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign ecc_ctl.inhibit     = 1'b0;
+  assign ecc_ctl.rebuild_all = 1'b0;
+
   sng_accum_bank #(
       .BANK(BANK)
   ) u_bank (
@@ -98,6 +106,7 @@ module sng_bank_harness
       .bg       (bg),
       .eval_out (eval_out),
       .drain    (drain),
+      .ecc_ctl  (ecc_ctl),
       .init_done(init_done)
   );
 

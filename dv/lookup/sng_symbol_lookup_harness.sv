@@ -60,13 +60,23 @@ module sng_symbol_lookup_harness
   assign host_rsp = host.rsp;
   assign busy = drain.busy;
 
+  sng_ecc_if ecc (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  cfg_t cfg;
+
+  assign cfg = '0;
+
   sng_symbol_lookup u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cfg      (cfg),
       .rec_in   (rec_in),
       .rec_out  (rec_out),
       .host     (host),
       .drain    (drain),
+      .ecc      (ecc),
       .events   (events),
       .init_done(init_done)
   );

@@ -103,6 +103,19 @@ module sng_regs_harness
     .rst_n(rst_n)
   );
 
+  sng_ecc_if ecc[ECC_UNITS] (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  sng_ecc_ctl_if ecc_ctl (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  for (genvar unit = 0; unit < ECC_UNITS; unit++) begin : g_ecc
+    assign ecc[unit].report = '0;
+  end
+
   sng_regs #(
     .NAV_PUB_EN(NAV_PUB_EN),
     .SHADOW_EN (SHADOW_EN)
@@ -146,6 +159,8 @@ module sng_regs_harness
     .init_done     (init_done),
     .swap_active   (swap_active),
     .scrub_status  (sng_scrub_pkg::scrub_status_t'(scrub_status)),
+    .ecc           (ecc),
+    .ecc_ctl       (ecc_ctl),
     .irq           (irq)
   );
 

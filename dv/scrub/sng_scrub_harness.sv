@@ -129,6 +129,10 @@ module sng_scrub_harness
 
   scrub_status_t scrub_status;
 
+  sng_ecc_if ecc (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   sng_scrubber #(
       .SHADOW_EN(SHADOW_EN)
   ) u_scrub (
@@ -141,6 +145,7 @@ module sng_scrub_harness
       .wset     (wset),
       .host     (host),
       .note     (note),
+      .ecc      (ecc),
       .events   (events),
       .status   (scrub_status),
       .init_done(init_done)

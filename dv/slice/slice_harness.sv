@@ -190,6 +190,23 @@ module slice_harness
   assign sweep_done          = leg_drain.sweep_done;
   assign sweep_done_token    = leg_drain.sweep_token;
 
+  sng_ecc_if leg_ecc (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sng_ecc_if fanout_ecc (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sng_stream_if #(
+      .T(ecc_gap_t)
+  ) ecc_gap (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign ecc_gap.ready = 1'b1;
+
   sng_leg_state u_leg (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -201,6 +218,8 @@ module slice_harness
       .host     (leg_host.unit),
       .scrub    (scrub_if.slice),
       .drain    (leg_drain.unit),
+      .ecc      (leg_ecc),
+      .ecc_gap  (ecc_gap.src),
       .events   (events),
       .init_done(leg_init_done)
   );
@@ -210,11 +229,13 @@ module slice_harness
   ) u_fanout (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cfg      (cfg),
       .ctl      (ctl.unit),
       .walk_in  (walk_if.dst),
       .upd_out  (upd_if),
       .host     (fan_host.unit),
       .wset     (wset_if.engine),
+      .ecc      (fanout_ecc),
       .drain    (fan_drain.unit),
       .init_done(fan_init_done)
   );

@@ -175,6 +175,24 @@ module sng_tracker_harness
   assign trig_sent.valid = trig_sent_valid;
   assign trig_sent.data = trig_sent_tag;
 
+  sng_stream_if #(
+      .T(ecc_gap_t)
+  ) ecc_gap[SLICES] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sng_ecc_ctl_if ecc_ctl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_ecc_gap
+    assign ecc_gap[slice].valid = 1'b0;
+    assign ecc_gap[slice].data  = '0;
+  end
+  assign ecc_ctl.inhibit     = 1'b0;
+  assign ecc_ctl.rebuild_all = 1'b0;
+
   sng_ab_tracker u_tracker (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -183,6 +201,7 @@ module sng_tracker_harness
       .verdict    (verdict),
       .slice_out  (slice_out),
       .gap_note   (notes),
+      .ecc_gap    (ecc_gap),
       .ctl        (ctl),
       .drain      (drain[0]),
       .frames     (frame_link),
@@ -202,7 +221,8 @@ module sng_tracker_harness
       .verdict    (verdict),
       .frames     (frame_link),
       .verdict_msg(verdict_msg),
-      .trig_sent  (trig_sent)
+      .trig_sent  (trig_sent),
+      .ecc_ctl    (ecc_ctl)
   );
 
 endmodule

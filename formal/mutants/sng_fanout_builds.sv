@@ -110,16 +110,23 @@ module sng_fanout_builds
     assign sweep_done[build]       = drain_if.sweep_done;
     assign sweep_done_token[build] = drain_if.sweep_token;
 
+    sng_ecc_if ecc_if (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
     sng_fanout #(
         .SHADOW_EN(build == 0)
     ) u_fanout (
         .clk      (clk),
         .rst_n    (rst_n),
+        .cfg      ('0),
         .ctl      (ctl),
         .walk_in  (walk_if),
         .upd_out  (upd_if),
         .host     (host_if),
         .wset     (wset_if),
+        .ecc      (ecc_if),
         .drain    (drain_if),
         .init_done(init_done[build])
     );

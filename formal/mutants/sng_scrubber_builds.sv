@@ -123,6 +123,11 @@ module sng_scrubber_builds
     assign host_rsp_valid[build] = host_if.rsp_valid;
     assign host_rsp[build]       = host_if.rsp;
 
+    sng_ecc_if ecc_if (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
     sng_scrubber #(
         .SHADOW_EN(build == 0)
     ) u_scrubber (
@@ -135,6 +140,7 @@ module sng_scrubber_builds
         .wset     (wset_if),
         .host     (host_if),
         .note     (note_if),
+        .ecc      (ecc_if),
         .events   (events[build]),
         .status   (status[build]),
         .init_done(init_done[build])
