@@ -163,12 +163,12 @@ package sng_pkg;
 
   // Symbol lookup to leg state
   typedef struct packed {
+    logic                   lost;
     rec_body_t              body;
     logic [VENUES-1:0]      venue_onehot;
     logic [GAP_EPOCH_W-1:0] gap_epoch;
     order_t                 order;
     logic [LEG_W-1:0]       leg;
-    logic                   lost;
   } leg_rec_t;
 
   // Gap epoch of a channel, broadcast from the tracker to the slices when a gap is declared
@@ -325,17 +325,18 @@ package sng_pkg;
     logic [ECC_BIT_W-1:0] bit1;
   } ecc_flip_t;
 
+  // New fields go in front, so that the bit positions of the older ones stay as they were
   typedef struct packed {
+    ecc_flip_t              flip;
     host_op_e               op;
     logic [3:0]             table_sel;
     logic [HOST_ADDR_W-1:0] addr;
     logic [HOST_DATA_W-1:0] wdata;
-    ecc_flip_t              flip;
   } host_req_t;
 
   typedef struct packed {
-    logic                   error;
     logic                   ecc_error;
+    logic                   error;
     logic [HOST_DATA_W-1:0] rdata;
   } host_rsp_t;
 
@@ -389,6 +390,7 @@ package sng_pkg;
 
   // Static configuration from the register block
   typedef struct packed {
+    logic [15:0]            patrol_interval;
     logic [LANES-1:0]       lane_enable;
     logic [LANES-1:0]       vlan_required;
     logic [LANES-1:0][11:0] vlan_id;
@@ -404,7 +406,6 @@ package sng_pkg;
     logic [15:0]            scrub_interval;
     logic                   publish_enable;
     logic [15:0]            publish_interval;
-    logic [15:0]            patrol_interval;
   } cfg_t;
 
   // Row of an accumulator bank
@@ -475,12 +476,12 @@ package sng_pkg;
 
   // Leg view returned by a scrub read: the newest values, speculative ones included
   typedef struct packed {
+    logic                      ecc_bad;
     logic signed [PRICE_W-1:0] bid;
     logic signed [PRICE_W-1:0] ask;
     logic                      counted_fresh;
     logic                      speculative;
     logic [SLOT_W-1:0]         slot;
-    logic                      ecc_bad;
   } leg_view_t;
 
   // Event pulses, one counter each in the register block
