@@ -64,6 +64,15 @@ package sng_regs_pkg;
       REG_TBL_STATUS
   };
 
+  localparam int unsigned ECC_REGISTERS = 5;
+  localparam logic [REG_ADDR_W-1:0] ECC_REGISTER_OFFSETS[ECC_REGISTERS] = '{
+      REG_ECC_STATUS,
+      REG_PATROL_INTERVAL,
+      REG_ECC_INJECT,
+      REG_ECC_CORR_LOG,
+      REG_ECC_UNCORR_LOG
+  };
+
   // Counter groups
   localparam logic [REG_ADDR_W-1:0] CNT_PARSE_BASE = 16'h1000;
   localparam int unsigned CNT_PARSE_STRIDE = 'h40;
@@ -110,6 +119,8 @@ package sng_regs_pkg;
     logic [ECC_BIT_W-1:0] bit1;
     logic [ECC_BIT_W-1:0] bit0;
   } ecc_inject_reg_t;
+
+  localparam logic [REG_DATA_W-1:0] ECC_INJECT_MASK = 32'h80F1_FFFF;
 
   // ECC log registers
   typedef struct packed {

@@ -24,7 +24,14 @@ module sng_table_window
     output logic                       error,
     output logic                       ignored,
     output logic                       timeout,
+    output logic                       ecc_error,
     output logic                       done,
+
+    // Error injection
+    input  logic      inject_armed,
+    input  table_e    inject_table,
+    input  ecc_flip_t inject_flip,
+    output logic      inject_used,
 
     // Unit table ports
     output logic      [HOST_PORTS-1:0] host_req_valid,
@@ -85,6 +92,7 @@ module sng_table_window
   logic          [  HOST_DATA_W-1:0] view_word;
   logic          [BASKET_VIEW_W-1:0] view;
   logic          [     BASKET_W-1:0] basket;
+  ecc_flip_t                         flip;
 
   // Route a command to its unit, or refuse it
   function automatic route_t route_command(input table_e table_sel, input host_op_e op,
@@ -101,8 +109,7 @@ module sng_table_window
     unique case (table_sel)
       TBL_SYMBOL: begin
         result.port = HOST_PORT_W'(HP_LOOKUP) + slice_port;
-        result.legal = (op != HOST_WRITE)
-            && ((op != HOST_READ) || (32'(addr[SYMBOL_BY_ID-1:0]) < SYMBOL_PLACES));
+        result.legal = !read_or_write || (32'(addr[SYMBOL_BY_ID-1:0]) < SYMBOL_PLACES);
       end
       TBL_LEG_CONFIG, TBL_LEG_STATE: begin
         result.port  = HOST_PORT_W'(HP_LEG) + slice_port;
@@ -159,6 +166,10 @@ module sng_table_window
   assign route = route_command(cmd_next.table_sel, cmd_next.op, cmd_next.slice, cmd_next.addr);
   assign busy = !init_done || (state != WINDOW_IDLE);
   assign accept = cmd_write && !busy;
+
+  // Take an armed injection with the next write, insert or delete to its table
+  assign inject_used = accept && route.legal && inject_armed && (cmd_next.op != HOST_READ)
+      && (cmd_next.table_sel == inject_table);
   assign timer_expired = (timer == TBL_TIMER_W'(TBL_TIMEOUT_CYCLES - 1));
 
   // Command and data registers
@@ -168,11 +179,13 @@ module sng_table_window
       data    <= '0;
       port    <= '0;
       to_bank <= 1'b0;
+      flip    <= '0;
     end else begin
       if (accept) begin
         cmd     <= cmd_next;
         port    <= route.port;
         to_bank <= route.background;
+        flip    <= inject_used ? inject_flip : '0;
       end
 
       if (data_write && !busy) begin
@@ -195,11 +208,12 @@ module sng_table_window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state   <= WINDOW_IDLE;
-      error   <= 1'b0;
-      ignored <= 1'b0;
-      timeout <= 1'b0;
-      done    <= 1'b0;
-      timer   <= '0;
+      error     <= 1'b0;
+      ignored   <= 1'b0;
+      timeout   <= 1'b0;
+      ecc_error <= 1'b0;
+      done      <= 1'b0;
+      timer     <= '0;
       settle  <= '0;
     end else begin
       done <= 1'b0;
@@ -214,10 +228,11 @@ module sng_table_window
       unique case (state)
         WINDOW_IDLE: begin
           if (accept) begin
-            error   <= !route.legal;
-            ignored <= 1'b0;
-            timeout <= 1'b0;
-            timer   <= '0;
+            error     <= !route.legal;
+            ignored   <= 1'b0;
+            timeout   <= 1'b0;
+            ecc_error <= 1'b0;
+            timer     <= '0;
             done    <= !route.legal;
             if (route.legal) begin
               state <= WINDOW_ANNOUNCE;
@@ -234,8 +249,9 @@ module sng_table_window
         end
         WINDOW_HOST_REQ, WINDOW_HOST_RSP: begin
           if (host_answer) begin
-            error <= host_answer_word.error;
-            done  <= 1'b1;
+            error     <= host_answer_word.error;
+            ecc_error <= host_answer_word.ecc_error;
+            done      <= 1'b1;
             state <= WINDOW_IDLE;
           end else if (host_ready) begin
             state <= WINDOW_HOST_RSP;
@@ -292,7 +308,7 @@ module sng_table_window
     end
   end
 
-  assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data, flip: '0};
+  assign host_req = '{op: cmd.op, table_sel: cmd.table_sel, addr: cmd.addr, wdata: data, flip: flip};
 
   // Announce every started command a cycle after it is taken, once the registers hold it
   // The scrubber's verdict on it arrives a cycle later, and the command waits in WINDOW_VERDICT while it is held.
