@@ -75,6 +75,15 @@ module sng_ab_tracker
   host_rsp_t                                   rsp_q;
   logic                                        running;
 
+  // Gap requests of the slices
+  logic        [ SLICES-1:0]                   request_q;
+  ecc_gap_t    [ SLICES-1:0]                   request_data_q;
+  logic        [ VENUES-1:0][      SLICES-1:0] request_turn_q;
+  logic        [ VENUES-1:0]                   ecc_valid;
+  logic        [ VENUES-1:0][     SLICE_W-1:0] ecc_slice;
+  logic        [ VENUES-1:0]                   ecc_take;
+  logic        [ SLICES-1:0]                   request_done;
+
   // Connect the lanes. Mask the registered pop with the reset, so that no lane pops while rst_n is low, like the
   // host ready.
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -153,6 +162,10 @@ module sng_ab_tracker
         .note            (note[v]),
         .busy            (pipe_busy[v]),
         .lane_events     (lane_events[v*LPV+:LPV]),
+        .ecc_valid       (ecc_valid[v]),
+        .ecc_channel     (request_data_q[ecc_slice[v]].channel),
+        .ecc_lane        (request_data_q[ecc_slice[v]].lane[0]),
+        .ecc_take        (ecc_take[v]),
         .host_channel    (host.req.addr[CHAN_W-1:0]),
         .host_write      (channel_write[v]),
         .host_seq        (host.req.wdata[SEQ_W-1:0]),
@@ -205,7 +218,9 @@ module sng_ab_tracker
   end
 
   // The sweep that clears a gap must start after the slices have the note
-  assign track.gap = |note_valid;
+  // A held gap request raises the sweep at once, so that its inhibit is in force while it waits for the note
+  // register, and the note then starts the sweep again.
+  assign track.gap = |note_valid || |request_q;
 
   // Exchange frame and slot state with the frame controller
   assign frames.frames = track;
@@ -243,9 +258,61 @@ module sng_ab_tracker
     end
   end
 
-  // Gap requests of the slices (not built yet)
+  // Hold one gap request per slice, and take no other until it is declared
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_ecc_gap
-    assign ecc_gap[slice].ready = 1'b0;
+    assign ecc_gap[slice].ready = running && !request_q[slice];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        request_q[slice] <= 1'b0;
+      end else if (ecc_gap[slice].valid && ecc_gap[slice].ready) begin
+        request_q[slice] <= 1'b1;
+      end else if (request_done[slice]) begin
+        request_q[slice] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ecc_gap[slice].valid && ecc_gap[slice].ready) begin
+        request_data_q[slice] <= ecc_gap[slice].data;
+      end
+    end
+  end
+
+  // Offer each venue the held request of the next slice in turn
+  always_comb begin
+    request_done = '0;
+    for (int v = 0; v < VENUES; v++) begin
+      ecc_valid[v] = 1'b0;
+      ecc_slice[v] = '0;
+      for (int step = SLICES - 1; step >= 0; step--) begin
+        for (int s = 0; s < SLICES; s++) begin
+          if (request_turn_q[v][s] && request_q[(s+step)%SLICES]
+              && request_data_q[(s+step)%SLICES].venue == 1'(v)) begin
+            ecc_valid[v] = 1'b1;
+            ecc_slice[v] = SLICE_W'((s + step) % SLICES);
+          end
+        end
+      end
+      if (ecc_take[v]) begin
+        request_done[ecc_slice[v]] = 1'b1;
+      end
+    end
+  end
+
+  // Pass the turn to the slice after the one served
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int v = 0; v < VENUES; v++) begin
+        request_turn_q[v] <= SLICES'(1);
+      end
+    end else begin
+      for (int v = 0; v < VENUES; v++) begin
+        if (ecc_take[v]) begin
+          request_turn_q[v] <= SLICES'(1) << ((32'(ecc_slice[v]) + 1) % SLICES);
+        end
+      end
+    end
   end
 
 endmodule

@@ -45,6 +45,12 @@ module sng_venue_pipe
     output logic       [         EPOCHS-1:0]                     busy,
     output logic       [LANES_PER_VENUE-1:0][EV_TRACK_COUNT-1:0] lane_events,
 
+    // Gap requests of slices that lost a record
+    input  logic              ecc_valid,
+    input  logic [CHAN_W-1:0] ecc_channel,
+    input  logic              ecc_lane,
+    output logic              ecc_take,
+
     // Channel table
     input  logic        [CHAN_W-1:0] host_channel,
     input  logic                     host_write,
@@ -98,6 +104,9 @@ module sng_venue_pipe
   logic        [   LPV-1:0]                    close_now;
   logic        [   LPV-1:0]                    same_cycle_verdict;
   logic                                        stage_free;
+  logic                                        note_free;
+  logic        [   LPV-1:0]                    gap_due;
+  logic                                        ecc_turn_q;
 
   // Granted record; its lane and first-record flag are implied by the lane index and the open frame
   logic                                        sel;
@@ -114,6 +123,42 @@ module sng_venue_pipe
   function automatic logic [LANE_W-1:0] lane_id(input int unsigned index);
     return LANE_W'(VENUE * LPV + index);
   endfunction
+
+  // Find the heads that would declare a gap if the note register were theirs
+  // This repeats the gap row of the classification below without the note, so that the request arbiter does not
+  // depend on its own outcome.
+  always_comb begin
+    logic [CHAN_W-1:0] ci;
+    logic              committed;
+    logic              opens;
+    logic              stalls;
+
+    for (int x = 0; x < LPV; x++) begin
+      ci = head[x].body.channel[CHAN_W-1:0];
+      committed = known_q[x][VERDICT_TABLE_W'(head[x].frame)] && !kill_q[x][VERDICT_TABLE_W'(head[x].frame)];
+      opens = !(open_q[x] && open_frame_q[x] == head[x].frame);
+      stalls = (head[x].body.rtype inside {REC_QUOTE, REC_TRADE, REC_HALT, REC_RESUME, REC_SNAPSHOT})
+          && !((!fwd_valid || fwd_ready) && (!opens || !tag_busy[x][head[x].frame[TAG_FRAME_W-1:0]]));
+      gap_due[x] = enable && head_valid[x] && !pop_q[x] && committed && !stalls
+          && head[x].body.channel < CHANNEL_W'(CHANS) && !(host_write && host_channel == ci)
+          && chan_q[ci].synced && !chan_q[ci].owned && head[x].body.seq > chan_q[ci].speculative
+          && age_q[x] >= gap_hold;
+    end
+  end
+
+  // Give the note register to a slice's gap request or to a lane's own gap, taking turns when both wait
+  assign note_free = !note_valid || note_ready;
+  assign ecc_take = ecc_valid && note_free && (ecc_turn_q || !(|gap_due));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_turn_q <= 1'b1;
+    end else if (ecc_take && |gap_due) begin
+      ecc_turn_q <= 1'b0;
+    end else if (accept && declares_gap[sel] && ecc_valid) begin
+      ecc_turn_q <= 1'b1;
+    end
+  end
 
   // Classify each lane head against its channel
   always_comb begin
@@ -156,7 +201,7 @@ module sng_venue_pipe
         action[x] = ACT_DUPLICATE;
       end else if (head[x].body.seq == chan_q[ci].speculative) begin
         action[x] = ACT_ACCEPT;
-      end else if (hold_done && known[x] && (!note_valid || note_ready)) begin
+      end else if (hold_done && known[x] && note_free && !ecc_take) begin
         action[x] = ACT_ACCEPT;
         declares_gap[x] = 1'b1;
       end else begin
@@ -223,6 +268,11 @@ module sng_venue_pipe
       if (declares_gap[sel]) begin
         chan_d[rec_channel].gap_epoch = chan_q[rec_channel].gap_epoch + 1'b1;
       end
+    end
+
+    // A slice's gap moves only the gap epoch
+    if (ecc_take) begin
+      chan_d[ecc_channel].gap_epoch = chan_q[ecc_channel].gap_epoch + 1'b1;
     end
 
     for (int c = 0; c < CHANS; c++) begin
@@ -421,6 +471,10 @@ module sng_venue_pipe
         note_valid   <= 1'b1;
         note.channel <= {1'(VENUE), rec_channel};
         note.epoch   <= chan_d[rec_channel].gap_epoch;
+      end else if (ecc_take) begin
+        note_valid   <= 1'b1;
+        note.channel <= {1'(VENUE), ecc_channel};
+        note.epoch   <= chan_d[ecc_channel].gap_epoch;
       end else if (note_ready) begin
         note_valid <= 1'b0;
       end
@@ -434,6 +488,9 @@ module sng_venue_pipe
           lane_events[x][EV_TRACK_HEARTBEAT] <= action[x] == ACT_ACCEPT && heartbeat[x];
           lane_events[x][EV_TRACK_BAD_TYPE] <= action[x] == ACT_ACCEPT && !forwards[x] && !heartbeat[x];
           lane_events[x][EV_TRACK_GAP] <= declares_gap[x];
+        end
+        if (ecc_take && (ecc_lane == 1'(x))) begin
+          lane_events[x][EV_TRACK_GAP] <= 1'b1;
         end
       end
     end
