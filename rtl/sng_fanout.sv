@@ -256,6 +256,7 @@ module sng_fanout
     end
     if (host_done_q) begin
       host.rsp.error <= host_error_q;
+      host.rsp.ecc_error <= 1'b0;
       host.rsp.rdata <= '0;
       if (host_read_q && !host_error_q) begin
         host.rsp.rdata[ROW_BITS-1:0] <= ram_rd_data[SETS>1?host_set_q : 1'b0];

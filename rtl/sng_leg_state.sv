@@ -422,6 +422,7 @@ module sng_leg_state
   always_ff @(posedge clk) begin
     if (s2_valid && s2.op == OP_HOST) begin
       host.rsp.error <= s2.error;
+      host.rsp.ecc_error <= 1'b0;
       host.rsp.rdata <= s2.rdata;
     end
     if (s2_valid && s2.op == OP_READ) begin

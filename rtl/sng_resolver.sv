@@ -88,6 +88,7 @@ module sng_resolver
 
   assign host.rsp_valid = rsp_pending;
   assign host.rsp.error = rsp_error;
+  assign host.rsp.ecc_error = 1'b0;
   assign host.rsp.rdata = rsp_read ? HOST_DATA_W'(cfg_rdata[rsp_lane]) : '0;
 
   // Lanes

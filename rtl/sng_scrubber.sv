@@ -282,6 +282,7 @@ module sng_scrubber
 
   always_comb begin
     host.rsp.error = host_error_q[LIST_LATENCY-1];
+    host.rsp.ecc_error = 1'b0;
     host.rsp.rdata = '0;
     unique case (host_data_q[LIST_LATENCY-1])
       HOST_DATA_LIST: host.rsp.rdata = HOST_DATA_W'(list_rd_data[host_data_set_q[LIST_LATENCY-1]]);

@@ -404,6 +404,7 @@ module sng_symbol_update
   assign host.req_ready = (state_q == ST_IDLE);
   assign host.rsp_valid = rsp_valid_q;
   assign host.rsp.error = rsp_error_q;
+  assign host.rsp.ecc_error = 1'b0;
   assign host.rsp.rdata = {{(HOST_DATA_W - RDATA_W) {1'b0}}, rsp_data_q};
   assign insert_fail = fail_q;
   assign init_done = (state_q != ST_INIT);

@@ -88,9 +88,9 @@ TRIG = Layout(("kind", 2), ("tag", 8), ("basket", 10), ("side", 1), ("reserved",
 
 BASKET_CFG = Layout(("enable", 1), ("buy_threshold", 64), ("sell_threshold", 64), ("coverage_threshold", 48))
 
-HOST_REQ = Layout(("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
+HOST_REQ = Layout(("flip", 18), ("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
 
-HOST_RSP = Layout(("error", 1), ("rdata", 192))
+HOST_RSP = Layout(("ecc_error", 1), ("error", 1), ("rdata", 192))
 
 
 def slot_counts(word):

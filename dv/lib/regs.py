@@ -30,13 +30,18 @@ REGISTERS = [
     Register("SCRUB_INTERVAL", 0x003C, "RW", 0x0, 0xFFFF),
     Register("PUBLISH_INTERVAL", 0x0040, "RW", 0x0, 0xFFFF),
     Register("SCRUB_STATUS", 0x0044, "RO", 0x0, 0x303FF),
-    Register("IRQ_STATUS", 0x0050, "W1C", 0x0, 0x3F),
-    Register("IRQ_ENABLE", 0x0054, "RW", 0x0, 0x3F),
-    Register("IRQ_PENDING", 0x0058, "RO", 0x0, 0x3F),
+    Register("IRQ_STATUS", 0x0050, "W1C", 0x0, 0xFF),
+    Register("IRQ_ENABLE", 0x0054, "RW", 0x0, 0xFF),
+    Register("IRQ_PENDING", 0x0058, "RO", 0x0, 0xFF),
     Register("COUNTER_CLEAR", 0x0060, "WO", 0x0, 0x0),
     Register("TBL_CMD", 0x0080, "RW", 0x0, 0x033FFFFF),
-    Register("TBL_STATUS", 0x0084, "RO", 0x1, 0xF),
+    Register("TBL_STATUS", 0x0084, "RO", 0x1, 0x1F),
     *[Register(f"TBL_DATA{k}", 0x0090 + 4 * k, "RW", 0x0, 0xFFFFFFFF) for k in range(6)],
+    Register("ECC_STATUS", 0x0100, "W1C", 0x0, 0x1),
+    Register("PATROL_INTERVAL", 0x0104, "RW", 0x0, 0xFFFF),
+    Register("ECC_INJECT", 0x0108, "RW", 0x0, 0x80F1FFFF),
+    Register("ECC_CORR_LOG", 0x010C, "RO", 0x0, 0x8077FFFF),
+    Register("ECC_UNCORR_LOG", 0x0110, "RO", 0x0, 0x8077FFFF),
 ]
 
 BY_NAME = {reg.name: reg for reg in REGISTERS}
@@ -50,8 +55,29 @@ TBL_BUSY = 1 << 0
 TBL_ERROR = 1 << 1
 TBL_IGNORED = 1 << 2
 TBL_TIMEOUT = 1 << 3
+TBL_ECC_ERROR = 1 << 4
 
-IRQ_BITS = ["GAP", "SCRUB_CORRECT", "SWAP_DONE", "INSERT_FAIL", "FRAME_KILL", "TABLE_DONE"]
+# Memory protection
+ECC_STATUS_UNCORRECTABLE = 1 << 0
+ECC_MEMORIES = ["LIST", "LEG_STATE", "LEG_CONFIG", "SYMBOL", "SCRUB_LIST", "SCRUB_BASKET"]
+ECC_MEMORY = {name: code for code, name in enumerate(ECC_MEMORIES)}
+ECC_INJECT_ARMED = 1 << 31
+
+
+def ecc_inject_word(table, bit0, bit1=None):
+    code = TABLES[table] if isinstance(table, str) else table
+    word = ECC_INJECT_ARMED | (code & 0xF) << 20 | (bit0 & 0xFF)
+    if bit1 is not None:
+        word |= 1 << 16 | (bit1 & 0xFF) << 8
+    return word
+
+
+def ecc_log_fields(word):
+    return {"addr": word & 0xFFFF, "slice": (word >> 16) & 0x3, "set": (word >> 18) & 0x1,
+            "memory": (word >> 20) & 0x7, "valid": (word >> 31) & 0x1}
+
+IRQ_BITS = ["GAP", "SCRUB_CORRECT", "SWAP_DONE", "INSERT_FAIL", "FRAME_KILL", "TABLE_DONE", "ECC_CORRECTED",
+            "ECC_UNCORRECTABLE"]
 IRQ = {name: 1 << bit for bit, name in enumerate(IRQ_BITS)}
 
 # Counter groups: name, base, stride, units, events
@@ -60,9 +86,10 @@ PARSE_EVENTS = ["FRAME", "RECORD", "DROP_TYPE", "DROP_FILTER", "DROP_IP_HEADER",
                 "KILL_OVERFLOW"]
 TRACK_EVENTS = ["APPLIED", "DUPLICATE", "KILLED", "BAD_CHANNEL", "BAD_TYPE", "HEARTBEAT", "GAP"]
 SLICE_EVENTS = ["LOOKUP_MISS", "INSERT_FAIL", "CHANNEL", "SUSPECT", "ZERO", "CROSSED", "BAND", "NO_REFERENCE",
-                "KILLED", "STALE", "UNDO"]
+                "KILLED", "STALE", "UNDO", "ECC_DROP"]
 OUT_EVENTS = ["TRIGGER", "COMMIT", "KILL", "BLOCKED"]
 SCRUB_EVENTS = ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER"]
+ECC_EVENTS = ["CORRECTED", "UNCORRECTABLE"]
 
 COUNTER_GROUPS = {
     "parse": (0x1000, 0x40, 4, PARSE_EVENTS),
@@ -70,6 +97,7 @@ COUNTER_GROUPS = {
     "slice": (0x1200, 0x40, 4, SLICE_EVENTS),
     "out": (0x1300, 0x0, 1, OUT_EVENTS),
     "scrub": (0x1380, 0x0, 1, SCRUB_EVENTS),
+    "ecc": (0x1400, 0x08, 6, ECC_EVENTS),
 }
 
 

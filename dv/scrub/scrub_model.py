@@ -32,7 +32,7 @@ FIX_OPEN, FIX_CHECK, FIX_ABORT = range(3)
 
 HOST_REQ = Layout(("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
 HOST_RSP = Layout(("error", 1), ("rdata", 192))
-LEG_VIEW = Layout(("bid", 32), ("ask", 32), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
+LEG_VIEW = Layout(("ecc_bad", 1), ("bid", 32), ("ask", 32), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
 SCRUB_ENTRY = Layout(("leg", 14), ("weight", 32), ("critical", 1), ("etf", 1))
 SCRUB_BASKET = Layout(("cash", 64), ("first", 15), ("count", 14))
 LIST_ENTRY = Layout(("basket", 10), ("weight", 32), ("critical", 1), ("etf", 1))

@@ -24,8 +24,8 @@ LANE_REC = BODY + [("lane", 2), ("frame", 8), ("first", 1), ("slice_hash", 8), (
 SLICE_REC = BODY + [("venue_onehot", 2), ("bucket0", 10), ("bucket1", 10), ("gap_epoch", 16),
                     ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8)]
 VERDICT = [("lane", 2), ("frame", 8), ("kill", 1), ("reason", 4)]
-HOST_REQ = [("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192)]
-HOST_RSP = [("error", 1), ("rdata", 192)]
+HOST_REQ = [("flip", 18), ("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192)]
+HOST_RSP = [("ecc_error", 1), ("error", 1), ("rdata", 192)]
 MSG = [("kind", 2), ("tag", 8), ("basket", 10), ("side", 1), ("reserved", 11), ("price", 32)]
 
 
