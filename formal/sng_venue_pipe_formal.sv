@@ -21,7 +21,10 @@ module sng_venue_pipe_formal
     input logic [LANES_PER_VENUE-1:0][TAG_FRAMES-1:0] tag_busy,
     input logic                                       offer_valid,
     input logic [         SLOT_W-1:0]                 offer_slot,
-    input logic                                       note_ready
+    input logic                                       note_ready,
+    input logic                                       ecc_valid,
+    input logic [                 CHAN_W-1:0]         ecc_channel,
+    input logic                                       ecc_lane
 );
 
   localparam int unsigned LPV = LANES_PER_VENUE;
@@ -42,6 +45,7 @@ module sng_venue_pipe_formal
   logic        [ EPOCHS-1:0]                     busy;
   logic        [    LPV-1:0][EV_TRACK_COUNT-1:0] lane_events;
   chan_state_t                                   host_view;
+  logic                                          ecc_take;
 
   logic                                          started_q = 1'b0;
   logic        [    LPV-1:0]                     waiting_q;
@@ -84,6 +88,10 @@ module sng_venue_pipe_formal
       .note            (note),
       .busy            (busy),
       .lane_events     (lane_events),
+      .ecc_valid       (ecc_valid),
+      .ecc_channel     (ecc_channel),
+      .ecc_lane        (ecc_lane),
+      .ecc_take        (ecc_take),
       .host_channel    ('0),
       .host_write      (1'b0),
       .host_seq        ('0),
@@ -151,6 +159,34 @@ module sng_venue_pipe_formal
     end
   end
 
+  // A gap request stays offered until it is taken, and names a channel of the proof
+  logic ecc_waiting_q;
+  logic [CHAN_W-1:0] ecc_channel_q;
+  logic ecc_lane_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_waiting_q <= 1'b0;
+      ecc_channel_q <= '0;
+      ecc_lane_q <= 1'b0;
+    end else begin
+      ecc_waiting_q <= ecc_valid && !ecc_take;
+      ecc_channel_q <= ecc_channel;
+      ecc_lane_q <= ecc_lane;
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_n) begin
+      if (ecc_waiting_q) begin
+        assume (ecc_valid && ecc_channel == ecc_channel_q && ecc_lane == ecc_lane_q);
+      end
+      if (ecc_valid) begin
+        assume (32'(ecc_channel) < PROOF_CHANNELS);
+      end
+    end
+  end
+
   // A take report names the slot, lane and frame stamped on the record forwarded in the take cycle
   always_comb begin
     if (started_q && rst_n && take.valid) begin
@@ -194,6 +230,8 @@ module sng_venue_pipe_formal
       cover (lane_events[0][EV_TRACK_DUPLICATE] || lane_events[1][EV_TRACK_DUPLICATE]);
       cover (take.valid && take.verdict && take.kill);
       cover (lane_events[0][EV_TRACK_GAP] || lane_events[1][EV_TRACK_GAP]);
+      cover (ecc_take && |u_pipe.gap_due);
+      cover (u_pipe.accept && u_pipe.declares_gap[u_pipe.sel] && ecc_valid);
       cover (killed_once_q[0] && lane_events[1][EV_TRACK_APPLIED] && u_pipe.chan_q[0].committed != '0);
     end
   end

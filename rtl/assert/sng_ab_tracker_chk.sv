@@ -30,7 +30,12 @@ module sng_ab_tracker_chk
     input logic        [         CHAN_W-1:0]                    host_channel,
     input logic                                                 host_write,
     input logic        [          SEQ_W-1:0]                    host_seq,
-    input logic                                                 host_sync
+    input logic                                                 host_sync,
+    input logic                                                 note_valid,
+    input logic                                                 note_ready,
+    input logic                                                 ecc_valid,
+    input logic        [         CHAN_W-1:0]                    ecc_channel,
+    input logic                                                 ecc_take
 );
 
   localparam int unsigned LPV = LANES_PER_VENUE;
@@ -231,6 +236,34 @@ module sng_ab_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(accept && declares_gap[sel]) || known[sel])
   else $error("channel %0d: gap declared by a frame without its commit", rec_channel);
 
+  // A slice's gap request moves only its channel's gap epoch, and never takes a busy note register
+  a_ecc_gap_note_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !ecc_take || (ecc_valid && (!note_valid || note_ready)))
+  else $error("gap request taken while the note register is busy");
+
+  a_ecc_gap_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ecc_take && accept && declares_gap[sel]))
+  else $error("gap request and a lane's gap declared in one cycle");
+
+  logic                   ecc_take_q;
+  logic [     CHAN_W-1:0] ecc_channel_q;
+  logic [GAP_EPOCH_W-1:0] ecc_epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_take_q <= 1'b0;
+    end else begin
+      ecc_take_q <= ecc_take;
+    end
+    ecc_channel_q <= ecc_channel;
+    ecc_epoch_q   <= chan_q[ecc_channel].gap_epoch;
+  end
+
+  a_ecc_gap_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ecc_take_q || (chan_q[ecc_channel_q].gap_epoch == ecc_epoch_q + 1'b1))
+  else $error("channel %0d: gap request did not move the gap epoch", ecc_channel_q);
+
   // A duplicate is dropped only once its twin has committed, or when it repeats its own frame's run
   for (genvar x = 0; x < LPV; x++) begin : g_dup
     logic [CHAN_W-1:0] channel;
@@ -281,5 +314,10 @@ bind sng_venue_pipe sng_ab_tracker_chk #(
     .host_channel (host_channel),
     .host_write   (host_write),
     .host_seq     (host_seq),
-    .host_sync    (host_sync)
+    .host_sync    (host_sync),
+    .note_valid   (note_valid),
+    .note_ready   (note_ready),
+    .ecc_valid    (ecc_valid),
+    .ecc_channel  (ecc_channel),
+    .ecc_take     (ecc_take)
 );
