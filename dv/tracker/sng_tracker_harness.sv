@@ -53,6 +53,10 @@ module sng_tracker_harness
     input  logic              trig_sent_valid,
     input  logic [ TAG_W-1:0] trig_sent_tag,
 
+    input  logic [                 SLICES-1:0] ecc_gap_valid,
+    output logic [                 SLICES-1:0] ecc_gap_ready,
+    input  logic [SLICES*$bits(ecc_gap_t)-1:0] ecc_gap_data,
+
     output logic [              SLICES-1:0] gap_note_valid,
     output logic [   $bits(gap_note_t)-1:0] gap_note,
     output logic [LANES*EV_TRACK_COUNT-1:0] lane_events,
@@ -187,8 +191,9 @@ module sng_tracker_harness
   );
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_ecc_gap
-    assign ecc_gap[slice].valid = 1'b0;
-    assign ecc_gap[slice].data  = '0;
+    assign ecc_gap[slice].valid = ecc_gap_valid[slice];
+    assign ecc_gap[slice].data  = ecc_gap_data[slice*$bits(ecc_gap_t)+:$bits(ecc_gap_t)];
+    assign ecc_gap_ready[slice] = ecc_gap[slice].ready;
   end
   assign ecc_ctl.inhibit     = 1'b0;
   assign ecc_ctl.rebuild_all = 1'b0;

@@ -456,3 +456,101 @@ async def test_reset_mid_traffic(dut):
     await random_traffic(env, 400)
     await env.settle(limit=4000, quiet=200)
     env.check_final()
+
+
+@cocotb.test()
+async def test_ecc_gap_request(dut):
+    """A slice's gap request declares a gap: new epoch, note, GAP on its lane and the inhibit, with C, S and sync kept."""
+    env = await start(dut, gap_hold=4, seed=41)
+    await env.set_channel(0, 5, 100)
+    before = await env.read_channel(0, 5)
+    unsynced = await env.read_channel(1, 9)
+
+    log(env, "request from slice 2 for venue 0 channel 5, lane B0")
+    env.gap_request(2, 0, 5, B0)
+    await wait_for(env, lambda: env.gap_declared, 40, "gap of the request")
+    request = env.gap_declared[-1]
+    assert request["inhibit"] is not None and request["inhibit"] <= 4, request
+    log(env, f"inhibit {request['inhibit']} cycles after the request was taken")
+    await env.run(4)
+    assert int(dut.gap_sweep.value) and int(dut.inhibit.value)
+    after = await env.read_channel(0, 5)
+    assert after["gap_epoch"] == before["gap_epoch"] + 1, after
+    for name in ("committed", "speculative", "synced", "owned"):
+        assert after[name] == before[name], f"{name} changed: {before} -> {after}"
+
+    log(env, "the sweep ends the gap's inhibit once every scanner has swept under the new token")
+    token = int(dut.sweep_token.value)
+    env.sweep_reports.append((env.cycle, 0, token))
+    env.sweep_reports.append((env.cycle + 1, 1, token))
+    await env.run(6)
+    assert not int(dut.inhibit.value) and not int(dut.gap_sweep.value)
+
+    log(env, "an unsynchronized channel stays unsynchronized")
+    env.gap_request(0, 1, 9, A1)
+    await wait_for(env, lambda: len(env.gap_declared) == 2, 40, "gap of the second request")
+    state = await env.read_channel(1, 9)
+    assert state["gap_epoch"] == unsynced["gap_epoch"] + 1 and not state["synced"], state
+
+    log(env, "the next record of the channel carries the new stamp")
+    f = env.frame(A0, [100], channel=5)
+    env.verdict(A0, f)
+    await env.settle(quiet=8)
+    state = await env.read_channel(0, 5)
+    assert state["committed"] == 101 and state["gap_epoch"] == 1, state
+    env.check_final()
+
+
+@cocotb.test()
+async def test_ecc_gap_meets(dut):
+    """Requests of every slice at once, back to back, and against the sequencer's own gaps: none is lost."""
+    env = await start(dut, gap_hold=3, seed=43)
+    channels = {(0, 30): None, (0, 31): None, (1, 32): None, (0, 33): None}
+    for venue, channel in channels:
+        await env.set_channel(venue, channel, 50)
+        channels[(venue, channel)] = await env.read_channel(venue, channel)
+
+    log(env, "one request from each slice in the same cycle")
+    for slice_index, (venue, channel) in enumerate(channels):
+        env.gap_request(slice_index, venue, channel, 2 * venue + (slice_index & 1))
+    await wait_for(env, lambda: len(env.gap_declared) == 4, 60, "four gaps")
+    assert all(r["inhibit"] is not None and r["inhibit"] <= 4 for r in env.gap_declared), env.gap_declared
+    order = [r["slice"] for r in env.gap_declared if r["venue"] == 0]
+    assert sorted(order) == [0, 1, 3], f"venue 0 served slices {order}"
+
+    log(env, "three requests queued in each slice for one venue, served in turn")
+    start_count = len(env.gap_declared)
+    for _ in range(3):
+        for slice_index in range(4):
+            env.gap_request(slice_index, 0, 30 + (slice_index % 2), A0)
+    await wait_for(env, lambda: len(env.gap_declared) == start_count + 12, 200, "twelve gaps")
+    served = [r["slice"] for r in env.gap_declared[start_count:]]
+    for index in range(0, 12, 4):
+        assert sorted(served[index:index + 4]) == [0, 1, 2, 3], f"unfair service order {served}"
+
+    log(env, "requests while the lanes declare gaps of their own")
+    for seq_base, channel in ((10, 20), (30, 21), (50, 22), (70, 23)):
+        await env.set_channel(0, channel, seq_base)
+    start_count = len(env.gap_declared)
+    for step in range(6):
+        for channel in (20, 21, 22, 23):
+            seq = {20: 10, 21: 30, 22: 50, 23: 70}[channel] + 3 * step + 2
+            lane = A0 if channel % 2 else B0
+            f = env.frame(lane, [seq], channel=channel)
+            env.verdict(lane, f)
+        for slice_index in range(4):
+            env.gap_request(slice_index, 0, 30 + (slice_index % 2), B0 if slice_index < 2 else A0)
+        await env.run(3)
+    await env.settle(quiet=8)
+    assert len(env.gap_declared) == start_count + 24, f"{len(env.gap_declared) - start_count} requests declared"
+    lane_gaps = sum(1 for _, _, decision in env.popped if decision.gap)
+    assert lane_gaps > 0, "the lanes declared no gap of their own"
+    log(env, f"{lane_gaps} lane gaps and {len(env.gap_declared)} requested gaps declared")
+
+    for (venue, channel), before in channels.items():
+        after = await env.read_channel(venue, channel)
+        for name in ("committed", "speculative", "synced", "owned"):
+            assert after[name] == before[name], f"channel {venue}/{channel} {name} changed: {before} -> {after}"
+        declared = sum(1 for r in env.gap_declared if (r["venue"], r["channel"]) == (venue, channel))
+        assert after["gap_epoch"] == (before["gap_epoch"] + declared) & 0xFFFF, after
+    env.check_final()

@@ -26,6 +26,8 @@ SLICE_REC = BODY + [("venue_onehot", 2), ("bucket0", 10), ("bucket1", 10), ("gap
 VERDICT = [("lane", 2), ("frame", 8), ("kill", 1), ("reason", 4)]
 HOST_REQ = [("flip", 18), ("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192)]
 HOST_RSP = [("ecc_error", 1), ("error", 1), ("rdata", 192)]
+ECC_GAP = [("venue", 1), ("channel", 6), ("lane", 2)]
+GAP_INHIBIT_CYCLES = 4
 MSG = [("kind", 2), ("tag", 8), ("basket", 10), ("side", 1), ("reserved", 11), ("price", 32)]
 
 
@@ -139,6 +141,9 @@ class Env:
         self.forwarded = []
         self.latencies = []
         self.notes = [deque(), deque()]
+        self.gap_requests = [deque() for _ in range(SLICES)]
+        self.gap_accepted = []
+        self.gap_declared = []
         self.last_progress = self.cycle
 
     # Stimulus
@@ -211,6 +216,10 @@ class Env:
                     verdicts.append((lane, frame.number, frame.kill))
         return verdicts
 
+    def gap_request(self, slice_index, venue, channel, lane):
+        """Queue a gap request of a slice that lost a record of this channel and lane."""
+        self.gap_requests[slice_index].append({"venue": venue, "channel": channel, "lane": lane})
+
     def host(self, op, table, addr, wdata=0):
         self.host_queue.append((op, table, addr, wdata))
 
@@ -257,6 +266,15 @@ class Env:
         else:
             dut.host_req_valid.value = 0
 
+        gap_valid = 0
+        gap_data = 0
+        for s in range(SLICES):
+            if self.gap_requests[s]:
+                gap_valid |= 1 << s
+                gap_data |= pack(ECC_GAP, self.gap_requests[s][0]) << (s * width(ECC_GAP))
+        dut.ecc_gap_valid.value = gap_valid
+        dut.ecc_gap_data.value = gap_data
+
         busy = 0
         for item in self.work:
             busy |= 1 << item["epoch"]
@@ -292,6 +310,7 @@ class Env:
 
         await ReadOnly()
         self.sample(lane_valid, verdicts, slice_ready, msg_ready, trig)
+        self.sample_gap_requests(gap_valid)
         self.cycle += 1
 
     def sample(self, lane_valid, verdicts, slice_ready, msg_ready, trig):
@@ -352,7 +371,9 @@ class Env:
             if note_valid != (1 << SLICES) - 1:
                 self.fail(f"gap note reached slices {note_valid:04b} only")
             queue = self.notes[got[0] >> 6]
-            if not queue or queue.popleft() != got:
+            if queue and queue[0] == got:
+                queue.popleft()
+            elif not self.note_of_request(got):
                 self.fail(f"unexpected gap note {got}")
 
         # Verdict messages
@@ -408,6 +429,43 @@ class Env:
                 else:
                     self.work.remove(item)
                     item["use"].work -= 1
+
+    def sample_gap_requests(self, gap_valid):
+        """Take the requests that met ready, and check that the gap's inhibit follows each in time."""
+        if self.in_reset:
+            return
+        ready = int(self.dut.ecc_gap_ready.value)
+        for s in range(SLICES):
+            if gap_valid >> s & 1 and ready >> s & 1:
+                request = self.gap_requests[s].popleft()
+                request.update(slice=s, accepted=self.cycle, inhibit=None, noted=None)
+                self.gap_accepted.append(request)
+                self.model_events[request["lane"]][EVENTS.index("GAP")] += 1
+                self.last_progress = self.cycle
+        inhibit = int(self.dut.inhibit.value)
+        for request in self.gap_accepted + [r for r in self.gap_declared if r["inhibit"] is None]:
+            age = self.cycle - request["accepted"]
+            if request["inhibit"] is None and inhibit and age > 0:
+                request["inhibit"] = age
+            if age >= GAP_INHIBIT_CYCLES and not inhibit and not request.get("failed"):
+                self.fail(f"no inhibit {age} cycles after the gap request of slice {request['slice']}")
+                request["failed"] = True
+
+    def note_of_request(self, got):
+        """Match a gap note to an accepted request of its channel, and move the model's gap epoch."""
+        venue, channel = got[0] >> 6, got[0] & 63
+        for request in self.gap_accepted:
+            if request["noted"] is None and (request["venue"], request["channel"]) == (venue, channel):
+                ch = self.model.venues[venue].channels[channel]
+                ch.gap_epoch = (ch.gap_epoch + 1) & 0xFFFF
+                if got[1] != ch.gap_epoch:
+                    self.fail(f"gap note {got} of a request, expected epoch {ch.gap_epoch}")
+                request["noted"] = self.cycle
+                self.gap_accepted.remove(request)
+                self.gap_declared.append(request)
+                self.last_progress = self.cycle
+                return True
+        return False
 
     def take(self, lane, decision, epoch):
         rec = self.queues[lane][0]
@@ -488,6 +546,7 @@ class Env:
     # Running
     def idle(self):
         return (not any(self.queues) and not any(self.sources) and not any(self.notes) and not any(self.verdict_queue) and not self.work and not self.trig_queue
+                and not any(self.gap_requests) and not self.gap_accepted
                 and not any(self.expected.values()) and self.host_pending is None and not self.host_queue
                 and all(u.messages or not u.triggers for u in self.uses.values()))
 
@@ -548,7 +607,7 @@ async def start(dut, gap_hold=8, seed=1, reset_cycles=4):
     dut.gap_hold.value = gap_hold
     for name in ["lane_valid", "verdict_valid", "host_req_valid", "drain_busy", "drain_inhibit_valid",
                  "drain_sweep_done", "trig_sent_valid", "lane_data", "verdict_data", "host_req",
-                 "drain_inhibit_epoch", "drain_sweep_token", "trig_sent_tag"]:
+                 "drain_inhibit_epoch", "drain_sweep_token", "trig_sent_tag", "ecc_gap_valid", "ecc_gap_data"]:
         getattr(dut, name).value = 0
     dut.slice_ready.value = 0xF
     dut.msg_ready.value = 1
