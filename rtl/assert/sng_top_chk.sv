@@ -1,4 +1,4 @@
-// Slot release timing checks
+// Slot release and ECC timing checks
 
 module sng_top_chk
   import sng_pkg::*;
@@ -16,7 +16,12 @@ module sng_top_chk
     input order_t      [SLICES-1:0]              record_order,
     input slot_state_e [ SLOTS-1:0]              slot_state,
     input logic        [ SLOTS-1:0][ LANE_W-1:0] slot_lane,
-    input logic        [ SLOTS-1:0][FRAME_W-1:0] slot_frame
+    input logic        [ SLOTS-1:0][FRAME_W-1:0] slot_frame,
+
+    input ecc_report_t [ECC_UNITS-1:0][ECC_REPORTS-1:0] ecc_report,
+    input logic                                         ecc_uncorrectable,
+    input logic        [   SLICES-1:0]                  gap_take,
+    input logic                                         inhibit
 );
 
   localparam int unsigned AGE_MAX = 16;
@@ -113,6 +118,31 @@ module sng_top_chk
          (record_order[slice].tag == owner_tag[record_order[slice].slot])));
   end
 
+  // Find the uncorrectable errors that hold the trigger inhibit
+  logic sticky_report;
+
+  always_comb begin
+    sticky_report = 1'b0;
+    for (int unit = 0; unit < ECC_UNITS; unit++) begin
+      for (int index = 0; index < ECC_REPORTS; index++) begin
+        sticky_report |= ecc_report[unit][index].valid && ecc_report[unit][index].uncorrectable
+            && (ecc_report[unit][index].mem inside {ECC_MEM_LIST, ECC_MEM_LEG_STATE, ECC_MEM_LEG_CONFIG});
+      end
+    end
+  end
+
+  a_ecc_inhibit_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) sticky_report |-> ##[1:3] inhibit);
+
+  a_ecc_inhibit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_uncorrectable |-> inhibit);
+
+  // The slice drops its own inhibit 4 cycles after the sequencer takes its gap request
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_gap
+    a_gap_inhibit_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) gap_take[slice] |-> ##[1:4] inhibit);
+  end
+
 endmodule
 
 bind sng_top sng_top_chk u_top_chk (
@@ -153,5 +183,17 @@ bind sng_top sng_top_chk u_top_chk (
     }),
     .slot_state(ctl.slot_state),
     .slot_lane(u_frame_ctl.slot_lane_q),
-    .slot_frame(u_frame_ctl.slot_frame_q)
+    .slot_frame(u_frame_ctl.slot_frame_q),
+    .ecc_report({
+      ecc[12].report, ecc[11].report, ecc[10].report, ecc[9].report, ecc[8].report, ecc[7].report,
+      ecc[6].report, ecc[5].report, ecc[4].report, ecc[3].report, ecc[2].report, ecc[1].report, ecc[0].report
+    }),
+    .ecc_uncorrectable(u_regs.ecc_uncorrectable),
+    .gap_take({
+      ecc_gap[3].valid && ecc_gap[3].ready,
+      ecc_gap[2].valid && ecc_gap[2].ready,
+      ecc_gap[1].valid && ecc_gap[1].ready,
+      ecc_gap[0].valid && ecc_gap[0].ready
+    }),
+    .inhibit(ctl.inhibit)
 );
