@@ -61,6 +61,10 @@ module sng_regs_harness
   output logic                         note_busy,
   input  logic                         note_hold,
 
+  input  logic [ECC_UNITS*ECC_REPORTS*$bits(ecc_report_t)-1:0] ecc_report_bits,
+  output logic                                                ecc_inhibit,
+  output logic                                                ecc_rebuild_all,
+
   output logic build_nav_pub,
   output logic build_shadow
 );
@@ -112,9 +116,14 @@ module sng_regs_harness
     .rst_n(rst_n)
   );
 
+  localparam int unsigned UNIT_REPORT_W = ECC_REPORTS * $bits(ecc_report_t);
+
   for (genvar unit = 0; unit < ECC_UNITS; unit++) begin : g_ecc
-    assign ecc[unit].report = '0;
+    assign ecc[unit].report = ecc_report_bits[unit*UNIT_REPORT_W+:UNIT_REPORT_W];
   end
+
+  assign ecc_inhibit = ecc_ctl.inhibit;
+  assign ecc_rebuild_all = ecc_ctl.rebuild_all;
 
   sng_regs #(
     .NAV_PUB_EN(NAV_PUB_EN),

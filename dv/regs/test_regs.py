@@ -10,8 +10,8 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 import regs
 
 HOST_PORTS = 15
-REQ_W = 2 + 4 + 16 + 192
-RSP_W = 1 + 192
+REQ_W = 18 + 2 + 4 + 16 + 192
+RSP_W = 1 + 1 + 192
 PORT_NAMES = ([f"lookup{s}" for s in range(4)] + [f"leg{s}" for s in range(4)] + [f"fanout{s}" for s in range(4)]
               + ["resolver", "scrub", "tracker"])
 TABLE_PORT = {
@@ -27,7 +27,7 @@ WATCHDOG_CYCLES = 20000
 TABLE_TIMEOUT_CYCLES = 8192
 
 # Packed layouts of the harness ports, most significant field first
-CFG_FIELDS = [("lane_enable", 4), ("vlan_required", 4), ("vlan_id", 48), ("udp_port", 64), ("max_frame_bytes", 16),
+CFG_FIELDS = [("patrol_interval", 16), ("lane_enable", 4), ("vlan_required", 4), ("vlan_id", 48), ("udp_port", 64), ("max_frame_bytes", 16),
               ("frame_timeout", 16), ("gap_hold", 16), ("hash_seed", 64), ("time_prescale", 16),
               ("trigger_enable", 1), ("swap_start", 1), ("scrub_enable", 1), ("scrub_interval", 16),
               ("publish_enable", 1), ("publish_interval", 16)]
@@ -36,7 +36,13 @@ BG_RSP_FIELDS = [("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80)
                  ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
                  ("coverage", 48), ("bad_critical", 16), ("slot_count", 48), ("slot_mask", 8), ("rebuilding", 1)]
 BG_READ, BG_INIT = 0, 1
-HOST_REQ_FIELDS = [("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192)]
+HOST_REQ_FIELDS = [("flip", 18), ("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192)]
+FLIP_FIELDS = [("valid", 1), ("two", 1), ("bit0", 8), ("bit1", 8)]
+ECC_REPORT_FIELDS = [("valid", 1), ("uncorrectable", 1), ("mem", 3), ("set", 1), ("slice", 2), ("addr", 16)]
+ECC_REPORT_W = 24
+ECC_UNITS = 13
+ECC_REPORTS = 4
+EU_LOOKUP, EU_LEG, EU_FANOUT, EU_SCRUB = 0, 4, 8, 12
 SCRUB_STATUS_FIELDS = [("basket", 10), ("pass_open", 1), ("swapping", 1)]
 
 
@@ -85,6 +91,8 @@ class UnitResponder:
         self.ready_delay = [0] * HOST_PORTS
         self.mute = set()
         self.force_error = set()
+        self.force_ecc_error = set()
+        self.flips = []
         self.seen = []
         self.waiting = [0] * HOST_PORTS
         self.answers = []
@@ -131,7 +139,9 @@ class UnitResponder:
                     table = (req >> 208) & 0xF
                     op = (req >> 212) & 0x3
                     self.seen.append((port, op, table, addr, wdata))
+                    self.flips.append(unpack(req >> 214, FLIP_FIELDS))
                     error, rdata = self._answer(port, op, table, addr, wdata)
+                    error |= int(port in self.force_ecc_error) << 1
                     self.answers.append((cycle + self.latency[port], port, error, rdata))
                     self.waiting[port] = -1
                 elif self.waiting[port] >= 0:
@@ -199,6 +209,7 @@ async def start(dut, init_done=1):
     dut.swap_active.value = 0
     dut.scrub_status.value = 0
     dut.note_hold.value = 0
+    dut.ecc_report_bits.value = 0
     for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
         getattr(dut, name).value = 0
     for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arprot",
@@ -325,7 +336,7 @@ async def test_read_write(dut):
         dut._log.info("round %d: %d registers read back", round_index, len(regs.REGISTERS))
 
     # Read-only registers ignore writes
-    for name in ("ID", "BUILD", "STATUS", "IRQ_PENDING", "TBL_STATUS"):
+    for name in ("ID", "BUILD", "STATUS", "IRQ_PENDING", "TBL_STATUS", "ECC_CORR_LOG", "ECC_UNCORR_LOG"):
         reg = regs.BY_NAME[name]
         assert await write(axil, reg.offset, 0xFFFFFFFF) == AxiResp.OKAY
         value, _ = await read(axil, reg.offset)
@@ -348,6 +359,7 @@ async def test_read_write(dut):
     assert fields["time_prescale"] == image["TIME_PRESCALE"]
     assert fields["scrub_interval"] == image["SCRUB_INTERVAL"]
     assert fields["publish_interval"] == image["PUBLISH_INTERVAL"]
+    assert fields["patrol_interval"] == image["PATROL_INTERVAL"]
     dut._log.info("cfg matches the registers")
 
     # Control bits and the swap pulse
@@ -378,8 +390,8 @@ async def test_read_write(dut):
     dut._log.info("control bits and swap pulse checked")
 
     # Unmapped addresses
-    for addr in (0x0048, 0x005C, 0x0064, 0x0088, 0x00A8, 0x0100, 0x1038, 0x10FC, 0x111C, 0x1180, 0x122C,
-                 0x1310, 0x1394, 0x2000, 0xFFFC):
+    for addr in (0x0048, 0x005C, 0x0064, 0x0088, 0x00A8, 0x00FC, 0x0114, 0x1038, 0x10FC, 0x111C, 0x1180,
+                 0x1230, 0x1310, 0x1394, 0x1430, 0x1440, 0x2000, 0xFFFC):
         value, resp = await read(axil, addr)
         assert resp == AxiResp.SLVERR and value == 0, f"read 0x{addr:04x}: {resp} 0x{value:x}"
         assert await write(axil, addr, 0x12345678) == AxiResp.SLVERR, f"write 0x{addr:04x}"
@@ -461,11 +473,12 @@ async def test_interrupts(dut):
     pending_addr = regs.BY_NAME["IRQ_PENDING"].offset
     track_gap = 1 << regs.TRACK_EVENTS.index("GAP")
     insert_fail = 1 << regs.SLICE_EVENTS.index("INSERT_FAIL")
+    slice_width = len(regs.SLICE_EVENTS)
     sources = {
         "GAP": ("track_events", track_gap << (7 * 2)),
         "SCRUB_CORRECT": ("scrub_events", 1 << regs.SCRUB_EVENTS.index("CORRECT")),
         "SWAP_DONE": ("scrub_events", 1 << regs.SCRUB_EVENTS.index("SWAP")),
-        "INSERT_FAIL": ("slice_events", insert_fail << (11 * 3)),
+        "INSERT_FAIL": ("slice_events", insert_fail << (slice_width * 3)),
     }
     for kill in [e for e in regs.PARSE_EVENTS if e.startswith("KILL_")]:
         sources[f"FRAME_KILL {kill}"] = ("parse_events", 1 << (14 * 1 + regs.PARSE_EVENTS.index(kill)))
@@ -474,7 +487,7 @@ async def test_interrupts(dut):
     quiet = {
         "parse_events": (1 << 14 * 4) - 1 & ~sum(((1 << 7) - 1) << (7 + 14 * lane) for lane in range(4)),
         "track_events": (1 << 7 * 4) - 1 & ~sum(track_gap << (7 * lane) for lane in range(4)),
-        "slice_events": (1 << 11 * 4) - 1 & ~sum(insert_fail << (11 * s) for s in range(4)),
+        "slice_events": (1 << slice_width * 4) - 1 & ~sum(insert_fail << (slice_width * s) for s in range(4)),
         "out_events": 0xF,
         "scrub_events": 0x1F & ~(1 << 1 | 1 << 3),
     }
@@ -517,7 +530,7 @@ async def test_interrupts(dut):
     await ClockCycles(dut.clk, 3)
     assert await raw_read(dut, status_addr) == regs.IRQ["GAP"], "event lost against its clear"
     assert int(dut.irq.value) == 1
-    await raw_write(dut, status_addr, 0x3F)
+    await raw_write(dut, status_addr, 0xFF)
     assert await raw_read(dut, status_addr) == 0
     dut._log.info("event wins over clear")
 
@@ -528,7 +541,8 @@ async def test_counters(dut):
     await start(dut)
     watchdog = Watchdog(dut)
     rng = random.Random(11)
-    layout = {"parse_events": ("parse", 4, 14), "track_events": ("track", 4, 7), "slice_events": ("slice", 4, 11),
+    layout = {"parse_events": ("parse", 4, 14), "track_events": ("track", 4, 7),
+              "slice_events": ("slice", 4, len(regs.SLICE_EVENTS)),
               "out_events": ("out", 1, 4), "scrub_events": ("scrub", 1, 5)}
     expected = {key: 0 for key in regs.all_counters()}
 
@@ -611,7 +625,8 @@ async def test_window(dut):
 
     cases = []
     for table, port_name in TABLE_PORT.items():
-        ops = [regs.OP_READ, regs.OP_INSERT, regs.OP_DELETE] if table == "SYMBOL" else [regs.OP_WRITE, regs.OP_READ]
+        ops = [regs.OP_READ, regs.OP_WRITE, regs.OP_INSERT, regs.OP_DELETE] if table == "SYMBOL" \
+            else [regs.OP_WRITE, regs.OP_READ]
         for op in ops:
             for slice_index in (range(4) if port_name in ("lookup", "leg", "fanout") else [rng.randrange(4)]):
                 if table == "SYMBOL":
@@ -654,7 +669,7 @@ async def test_window(dut):
     dut._log.info("written words read back through the window")
 
     # Refused commands touch no unit
-    refused = [(12, regs.OP_READ, 0), (15, regs.OP_WRITE, 0), ("SYMBOL", regs.OP_WRITE, 0),
+    refused = [(12, regs.OP_READ, 0), (15, regs.OP_WRITE, 0), ("SYMBOL", regs.OP_WRITE, 0x1000),
                ("SYMBOL", regs.OP_READ, 0x1000), ("LEG_CONFIG", regs.OP_INSERT, 0), ("LEG_STATE", regs.OP_WRITE, 2560),
                ("LIST0", regs.OP_READ, 5120), ("BASKET", regs.OP_WRITE, 1024), ("BASKET_INIT", regs.OP_WRITE, 1024),
                ("BASKET_INIT", regs.OP_DELETE, 0), ("SCRUB_BASKET", regs.OP_READ, 2048),
@@ -866,6 +881,7 @@ async def test_reset_edges(dut):
     dut.swap_active.value = 0
     dut.scrub_status.value = 0
     dut.note_hold.value = 0
+    dut.ecc_report_bits.value = 0
     for name in ("parse_events", "track_events", "slice_events", "out_events", "scrub_events"):
         getattr(dut, name).value = 0
     Watchdog(dut)
@@ -998,7 +1014,8 @@ async def test_table_note(dut):
                ("SCRUB_BASKET", regs.OP_WRITE, 0, 12), ("INDIRECT", regs.OP_WRITE, 0, 200)]
     if shadow:
         started.append(("LIST1", regs.OP_WRITE, 0, 10))
-    refused = [("LEG_CONFIG", regs.OP_WRITE, 0, 2560), ("SYMBOL", regs.OP_WRITE, 0, 0), ("BASKET", regs.OP_INSERT, 0, 0)]
+    refused = [("LEG_CONFIG", regs.OP_WRITE, 0, 2560), ("SYMBOL", regs.OP_WRITE, 0, 0x1000),
+               ("BASKET", regs.OP_INSERT, 0, 0)]
     if not shadow:
         refused.append(("SCRUB_LIST1", regs.OP_WRITE, 0, 0))
     for table, op, slice_index, addr in started + refused:
@@ -1014,7 +1031,8 @@ async def test_table_note(dut):
         assert len(notes) == before + 1, f"{table} op {op}: {len(notes) - before} notes"
         note, busy = notes[-1]
         assert busy, f"{table}: busy low when the command was announced"
-        assert note == {"op": op, "table_sel": regs.TABLES[table], "addr": addr, "wdata": word}, f"{table}: {note}"
+        assert note == {"flip": 0, "op": op, "table_sel": regs.TABLES[table], "addr": addr, "wdata": word}, \
+            f"{table}: {note}"
         assert busy_trace[-1] == 0, f"{table}: busy still high after the command ended"
         dut._log.info("%s op %d announced with its word", table, op)
 
@@ -1113,3 +1131,356 @@ async def test_table_hold(dut):
     await ClockCycles(dut.clk, 20)
     assert len(units.seen) == unit_takes, "a command withdrawn at the time limit was sent later"
     dut._log.info("a command held past the time limit ended with TIMEOUT, unsent")
+
+
+# Memory protection
+UNIT_MEMORIES = {"lookup": ["SYMBOL"], "leg": ["LEG_STATE", "LEG_CONFIG"], "fanout": ["LIST"],
+                 "scrub": ["SCRUB_LIST", "SCRUB_BASKET"]}
+STICKY_MEMORIES = {"LIST", "LEG_STATE", "LEG_CONFIG"}
+
+
+def unit_kind(unit):
+    return "scrub" if unit == EU_SCRUB else ["lookup", "leg", "fanout"][unit // 4]
+
+
+def unit_slice(unit):
+    return 0 if unit == EU_SCRUB else unit % 4
+
+
+def report_bits(reports):
+    """Pack (unit, index, memory, uncorrectable, set, addr) reports into the harness port."""
+    bits = 0
+    for unit, index, memory, uncorrectable, weight_set, addr in reports:
+        fields = {"valid": 1, "uncorrectable": int(uncorrectable), "mem": regs.ECC_MEMORY[memory],
+                  "set": weight_set, "slice": 0, "addr": addr}
+        bits |= pack(fields, ECC_REPORT_FIELDS) << ((unit * ECC_REPORTS + index) * ECC_REPORT_W)
+    return bits
+
+
+class EccModel:
+    """Counters, logs and sticky status of the register block, from the Memory protection section."""
+
+    def __init__(self):
+        self.counts = {(memory, event): 0 for memory in regs.ECC_MEMORIES for event in regs.ECC_EVENTS}
+        self.corrected_log = 0
+        self.uncorrectable_log = 0
+        self.sticky = False
+        self.irq = 0
+
+    @staticmethod
+    def pick(found):
+        """The error a log takes among those of one cycle: lowest memory code, then lowest slice."""
+        return min(found, key=lambda item: (regs.ECC_MEMORY[item[0]], item[1]))
+
+    def cycle(self, reports, clear_status=False):
+        if clear_status and self.sticky:
+            self.sticky = False
+            self.uncorrectable_log &= ~(1 << 31)
+        corrected = []
+        uncorrectable = []
+        for unit, _, memory, bad, weight_set, addr in reports:
+            self.counts[(memory, "UNCORRECTABLE" if bad else "CORRECTED")] += 1
+            entry = (memory, unit_slice(unit), weight_set, addr)
+            (uncorrectable if bad else corrected).append(entry)
+            if bad and memory in STICKY_MEMORIES:
+                self.sticky = True
+        if corrected:
+            self.corrected_log = regs_log(*self.pick(corrected))
+            self.irq |= regs.IRQ["ECC_CORRECTED"]
+        if uncorrectable:
+            self.irq |= regs.IRQ["ECC_UNCORRECTABLE"]
+            if not self.uncorrectable_log >> 31:
+                self.uncorrectable_log = regs_log(*self.pick(uncorrectable))
+
+
+def regs_log(memory, slice_index, weight_set, addr):
+    return 1 << 31 | regs.ECC_MEMORY[memory] << 20 | weight_set << 18 | slice_index << 16 | addr
+
+
+def random_report(rng, unit, index, uncorrectable=None):
+    memory = rng.choice(UNIT_MEMORIES[unit_kind(unit)])
+    bad = rng.random() < 0.3 if uncorrectable is None else uncorrectable
+    weight_set = rng.getrandbits(1) if memory in ("LIST", "SCRUB_LIST", "SCRUB_BASKET") else 0
+    return (unit, index, memory, bad, weight_set, rng.getrandbits(16))
+
+
+async def drive_reports(dut, reports):
+    """Show the reports for one cycle."""
+    await FallingEdge(dut.clk)
+    dut.ecc_report_bits.value = report_bits(reports)
+    await FallingEdge(dut.clk)
+    dut.ecc_report_bits.value = 0
+
+
+async def check_ecc_counters(dut, model, label):
+    for memory in regs.ECC_MEMORIES:
+        for event in regs.ECC_EVENTS:
+            address = regs.counter_address("ecc", regs.ECC_MEMORY[memory], event)
+            value, resp = await raw_read_full(dut, address)
+            expected = model.counts[(memory, event)] & 0xFFFFFFFF
+            assert resp == 0 and value == expected, f"{label}: {memory} {event} = {value}, expected {expected}"
+
+
+@cocotb.test()
+async def test_ecc_reports(dut):
+    """Reports of every unit are counted per memory, several a cycle, and logged by memory and slice order."""
+    await start(dut)
+    watchdog = Watchdog(dut)
+    rng = random.Random(31)
+    model = EccModel()
+
+    # Random traffic from every unit
+    for cycle in range(400):
+        reports = []
+        for unit in range(ECC_UNITS):
+            for index in range(ECC_REPORTS):
+                if rng.random() < 0.08:
+                    reports.append(random_report(rng, unit, index))
+        await FallingEdge(dut.clk)
+        dut.ecc_report_bits.value = report_bits(reports)
+        model.cycle(reports)
+    await FallingEdge(dut.clk)
+    dut.ecc_report_bits.value = 0
+    await ClockCycles(dut.clk, 4)
+    watchdog.kick()
+    await check_ecc_counters(dut, model, "random reports")
+    corrected = await raw_read(dut, regs.BY_NAME["ECC_CORR_LOG"].offset)
+    assert corrected == model.corrected_log, f"corrected log 0x{corrected:08x}, expected 0x{model.corrected_log:08x}"
+    uncorrectable = await raw_read(dut, regs.BY_NAME["ECC_UNCORR_LOG"].offset)
+    assert uncorrectable == model.uncorrectable_log, \
+        f"uncorrectable log 0x{uncorrectable:08x}, expected 0x{model.uncorrectable_log:08x}"
+    status = await raw_read(dut, regs.BY_NAME["IRQ_STATUS"].offset)
+    assert status == model.irq, f"IRQ_STATUS 0x{status:x}, expected 0x{model.irq:x}"
+    status = await raw_read(dut, regs.BY_NAME["ECC_STATUS"].offset)
+    assert status == int(model.sticky) == int(dut.ecc_inhibit.value), f"ECC_STATUS {status}, expected {model.sticky}"
+    dut._log.info("400 cycles of random reports counted and logged, last corrected %s",
+                  regs.ecc_log_fields(corrected))
+
+    # Every report of every fan-out engine in one cycle lands in one counter
+    reports = [(EU_FANOUT + s, index, "LIST", False, s & 1, 100 + 4 * s + index) for s in range(4)
+               for index in range(ECC_REPORTS)]
+    await drive_reports(dut, reports)
+    model.cycle(reports)
+    await ClockCycles(dut.clk, 4)
+    await check_ecc_counters(dut, model, "16 list reports in one cycle")
+    expected = regs_log("LIST", 0, 0, 100)
+    assert await raw_read(dut, regs.BY_NAME["ECC_CORR_LOG"].offset) == expected, "list reports: slice 0 not logged"
+    dut._log.info("16 reports of one cycle counted in one counter")
+
+    # Priority among the errors of one cycle: memory code first, then slice
+    cases = [
+        [(EU_SCRUB, 0, "SCRUB_BASKET", False, 1, 7), (EU_FANOUT + 2, 3, "LIST", False, 1, 20),
+         (EU_FANOUT + 1, 1, "LIST", False, 0, 21), (EU_LEG + 0, 0, "LEG_STATE", False, 0, 22)],
+        [(EU_LOOKUP + 3, 0, "SYMBOL", False, 0, 30), (EU_LEG + 2, 2, "LEG_CONFIG", False, 0, 31),
+         (EU_LEG + 1, 3, "LEG_CONFIG", False, 0, 32), (EU_SCRUB, 1, "SCRUB_LIST", False, 1, 33)],
+        [(EU_SCRUB, 3, "SCRUB_LIST", False, 0, 40), (EU_LOOKUP + 2, 1, "SYMBOL", False, 0, 41),
+         (EU_LOOKUP + 1, 2, "SYMBOL", False, 0, 42)],
+    ]
+    for reports in cases:
+        await drive_reports(dut, reports)
+        model.cycle(reports)
+        await ClockCycles(dut.clk, 4)
+        value = await raw_read(dut, regs.BY_NAME["ECC_CORR_LOG"].offset)
+        assert value == model.corrected_log, f"picked {regs.ecc_log_fields(value)}, expected " \
+            f"{regs.ecc_log_fields(model.corrected_log)}"
+        dut._log.info("corrected log took %s", regs.ecc_log_fields(value))
+    await check_ecc_counters(dut, model, "priority cases")
+
+    # Counter clears, singly and all, against a report of the same cycle
+    address = regs.counter_address("ecc", regs.ECC_MEMORY["LEG_CONFIG"], "CORRECTED")
+    report = report_bits([(EU_LEG + 3, 2, "LEG_CONFIG", False, 0, 9), (EU_LEG + 0, 1, "LEG_CONFIG", False, 0, 8)])
+    await raw_write(dut, address, 0, events={"ecc_report_bits": report})
+    await ClockCycles(dut.clk, 4)
+    value = await raw_read(dut, address)
+    assert value == 2, f"reports against a single clear: {value}"
+    await raw_write(dut, regs.BY_NAME["COUNTER_CLEAR"].offset, 1, events={"ecc_report_bits": report})
+    await ClockCycles(dut.clk, 4)
+    model.counts = {key: 0 for key in model.counts}
+    model.counts[("LEG_CONFIG", "CORRECTED")] = 2
+    await check_ecc_counters(dut, model, "reports against clear all")
+    dut._log.info("reports that meet a clear are counted after it")
+
+    # An ECC source that meets its clear keeps its bit
+    status_addr = regs.BY_NAME["IRQ_STATUS"].offset
+    report = report_bits([(EU_SCRUB, 0, "SCRUB_LIST", False, 0, 1)])
+    await raw_write(dut, status_addr, 0xFF, events={"ecc_report_bits": report})
+    await ClockCycles(dut.clk, 4)
+    assert await raw_read(dut, status_addr) == regs.IRQ["ECC_CORRECTED"], "ECC_CORRECTED lost against its clear"
+    await raw_write(dut, regs.BY_NAME["IRQ_ENABLE"].offset, regs.IRQ["ECC_CORRECTED"] | regs.IRQ["ECC_UNCORRECTABLE"])
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 1, "irq low with ECC_CORRECTED enabled"
+    await raw_write(dut, status_addr, 0xFF)
+    await raw_write(dut, regs.BY_NAME["ECC_STATUS"].offset, regs.ECC_STATUS_UNCORRECTABLE)
+    await drive_reports(dut, [(EU_LOOKUP + 1, 0, "SYMBOL", True, 0, 5)])
+    await ClockCycles(dut.clk, 4)
+    assert await raw_read(dut, status_addr) == regs.IRQ["ECC_UNCORRECTABLE"]
+    assert int(dut.irq.value) == 1 and int(dut.ecc_inhibit.value) == 0, "symbol error raised the inhibit"
+    dut._log.info("ECC interrupt sources checked")
+
+
+@cocotb.test()
+async def test_ecc_status(dut):
+    """Sticky status from list and leg errors only, inhibit, clear with rebuild pulse, and a clear meeting an error."""
+    await start(dut)
+    Watchdog(dut)
+    status_addr = regs.BY_NAME["ECC_STATUS"].offset
+    log_addr = regs.BY_NAME["ECC_UNCORR_LOG"].offset
+    rebuilds = []
+    inhibit_trace = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            inhibit_trace.append(int(dut.ecc_inhibit.value))
+            if int(dut.ecc_rebuild_all.value):
+                rebuilds.append(len(inhibit_trace))
+
+    cocotb.start_soon(watch())
+
+    # Scrubber and symbol errors are logged but set no status
+    await drive_reports(dut, [(EU_SCRUB, 2, "SCRUB_BASKET", True, 1, 77), (EU_LOOKUP + 2, 0, "SYMBOL", True, 0, 78)])
+    await ClockCycles(dut.clk, 4)
+    assert await raw_read(dut, status_addr) == 0 and not any(inhibit_trace), "status set by a symbol or scrub error"
+    first = regs_log("SYMBOL", 2, 0, 78)
+    assert await raw_read(dut, log_addr) == first, "first uncorrectable error not logged"
+    assert await raw_write(dut, status_addr, 1) == 0
+    await ClockCycles(dut.clk, 3)
+    assert await raw_read(dut, log_addr) == first and not rebuilds, "a write of 1 while clear did something"
+    dut._log.info("symbol and scrubber errors set no status, a write while clear does nothing")
+
+    # Each sticky memory sets the status and holds the inhibit within three cycles of its report
+    for memory, unit in (("LEG_CONFIG", EU_LEG + 3), ("LEG_STATE", EU_LEG + 1), ("LIST", EU_FANOUT + 2)):
+        start_index = len(inhibit_trace)
+        await drive_reports(dut, [(unit, 1, memory, True, 0, 300)])
+        await ClockCycles(dut.clk, 3)
+        delay = inhibit_trace[start_index:].index(1) if 1 in inhibit_trace[start_index:] else None
+        assert delay is not None and delay <= 3, f"{memory}: inhibit after {delay} cycles"
+        assert await raw_read(dut, status_addr) == regs.ECC_STATUS_UNCORRECTABLE
+        assert await raw_read(dut, log_addr) == first, f"{memory}: log not kept at the first error"
+
+        # Clear: the bit, the inhibit and the log's VALID drop, and rebuild_all pulses once
+        before = len(rebuilds)
+        assert await raw_write(dut, status_addr, 0xFFFFFFFF) == 0
+        await ClockCycles(dut.clk, 3)
+        assert await raw_read(dut, status_addr) == 0 and inhibit_trace[-1] == 0, f"{memory}: status not cleared"
+        assert len(rebuilds) == before + 1, f"{memory}: {len(rebuilds) - before} rebuild pulses"
+        assert (await raw_read(dut, log_addr)) >> 31 == 0, f"{memory}: log VALID not cleared"
+        first = regs_log("SYMBOL", unit % 4, 0, 300)
+        await drive_reports(dut, [(EU_LOOKUP + unit % 4, 1, "SYMBOL", True, 0, 300)])
+        await ClockCycles(dut.clk, 4)
+        assert await raw_read(dut, log_addr) == first, f"{memory}: not logged after the clear"
+        dut._log.info("%s error sets the status after %d cycles, clear pulses rebuild_all once", memory, delay)
+
+    # A sticky error in the cycle of the clear leaves the bit set and is the first error after it
+    await drive_reports(dut, [(EU_LEG + 2, 0, "LEG_STATE", True, 0, 1)])
+    await ClockCycles(dut.clk, 4)
+    before = len(rebuilds)
+    report = report_bits([(EU_FANOUT + 1, 3, "LIST", True, 1, 0x1234), (EU_LEG + 0, 0, "LEG_STATE", True, 0, 5)])
+    await raw_write(dut, status_addr, 1, events={"ecc_report_bits": report})
+    await ClockCycles(dut.clk, 4)
+    assert await raw_read(dut, status_addr) == regs.ECC_STATUS_UNCORRECTABLE, "error lost against the clear"
+    assert all(inhibit_trace[-4:]), "inhibit dropped for the meeting error"
+    assert await raw_read(dut, log_addr) == regs_log("LIST", 1, 1, 0x1234), "meeting error not logged"
+    assert len(rebuilds) == before + 1
+    dut._log.info("an error meeting the clear keeps the status set")
+
+    # The rebuild pulse lasts one cycle
+    await raw_write(dut, status_addr, 1)
+    await ClockCycles(dut.clk, 3)
+    assert len(rebuilds) == before + 2 and rebuilds[-1] != rebuilds[-2] + 1
+    assert await raw_read(dut, status_addr) == 0
+
+
+@cocotb.test()
+async def test_ecc_inject(dut):
+    """An armed injection rides on the next write, insert or delete to its table only, and is used once."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    BankResponder(dut)
+    rng = random.Random(37)
+    inject_addr = regs.BY_NAME["ECC_INJECT"].offset
+    word = regs.ecc_inject_word("LEG_STATE", 5, 170)
+    assert await write(axil, inject_addr, word) == AxiResp.OKAY
+    assert (await read(axil, inject_addr))[0] == word
+
+    async def issue(table, op, slice_index=0, addr=0, unit_error=None):
+        port = PORT_NAMES.index(TABLE_PORT[table] + (str(slice_index) if TABLE_PORT[table] in ("lookup", "leg", "fanout")
+                                                     else ""))
+        if unit_error:
+            units.force_error.add(port)
+        count = len(units.flips)
+        status = await command(axil, watchdog, table, op, slice_index, addr, rng.getrandbits(64))
+        units.force_error.clear()
+        assert len(units.flips) == count + 1, f"{table} op {op}: not sent"
+        return units.flips[-1], status
+
+    no_flip = {"valid": 0, "two": 0, "bit0": 0, "bit1": 0}
+    for table, op in (("LEG_STATE", regs.OP_READ), ("LEG_CONFIG", regs.OP_WRITE), ("LIST0", regs.OP_WRITE)):
+        flip, _ = await issue(table, op, 2, 7)
+        assert flip == no_flip, f"{table} op {op} carried {flip}"
+        assert (await read(axil, inject_addr))[0] == word, f"{table} op {op} used the injection"
+    flip, _ = await issue("LEG_STATE", regs.OP_WRITE, 3, 9)
+    assert flip == {"valid": 1, "two": 1, "bit0": 5, "bit1": 170}, f"flip {flip}"
+    assert (await read(axil, inject_addr))[0] == word & ~regs.ECC_INJECT_ARMED, "ARMED not cleared"
+    flip, _ = await issue("LEG_STATE", regs.OP_WRITE, 3, 9)
+    assert flip == no_flip, "injection used twice"
+    dut._log.info("LEG_STATE injection rode on the first write only")
+
+    # Insert, delete and the symbol write all take it, a refusal by the unit also uses it
+    for op in (regs.OP_INSERT, regs.OP_DELETE, regs.OP_WRITE):
+        word = regs.ecc_inject_word("SYMBOL", 84)
+        await write(axil, inject_addr, word)
+        flip, status = await issue("SYMBOL", op, 1, 3, unit_error=op == regs.OP_DELETE)
+        assert flip == {"valid": 1, "two": 0, "bit0": 84, "bit1": 0}, f"symbol op {op}: {flip}"
+        assert (await read(axil, inject_addr))[0] == word & ~regs.ECC_INJECT_ARMED
+        dut._log.info("symbol op %d took the injection, status 0x%x", op, status)
+
+    # A command that the window refuses is not sent and leaves it armed
+    word = regs.ecc_inject_word("LIST1" if int(dut.build_shadow.value) else "LIST0", 101, 0)
+    table = "LIST1" if int(dut.build_shadow.value) else "LIST0"
+    await write(axil, inject_addr, word)
+    status = await command(axil, watchdog, table, regs.OP_WRITE, 0, 5120, 0)
+    assert status == regs.TBL_ERROR and (await read(axil, inject_addr))[0] == word
+    flip, _ = await issue(table, regs.OP_WRITE, 1, 5119)
+    assert flip == {"valid": 1, "two": 1, "bit0": 101, "bit1": 0}, f"{table}: {flip}"
+    dut._log.info("a refused command left the injection armed for the next write")
+
+    # A write without ARMED disarms
+    await write(axil, inject_addr, word & ~regs.ECC_INJECT_ARMED)
+    flip, _ = await issue(table, regs.OP_WRITE, 1, 5)
+    assert flip == no_flip
+
+
+@cocotb.test()
+async def test_ecc_window(dut):
+    """TBL_STATUS.ECC_ERROR follows the unit's answer and clears with the next command; symbol writes pass."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    rng = random.Random(41)
+    port = PORT_NAMES.index("leg2")
+    units.force_ecc_error.add(port)
+    status = await command(axil, watchdog, "LEG_STATE", regs.OP_READ, 2, 44)
+    assert status == regs.TBL_ECC_ERROR, f"TBL_STATUS 0x{status:x}"
+    units.force_error.add(port)
+    status = await command(axil, watchdog, "LEG_STATE", regs.OP_WRITE, 2, 44, rng.getrandbits(192))
+    assert status == regs.TBL_ECC_ERROR | regs.TBL_ERROR, f"TBL_STATUS 0x{status:x}"
+    units.force_error.clear()
+    units.force_ecc_error.clear()
+    status = await command(axil, watchdog, "LEG_STATE", regs.OP_READ, 2, 44)
+    assert status == 0, f"ECC_ERROR not cleared by the next command: 0x{status:x}"
+    dut._log.info("ECC_ERROR set by the answer and cleared by the next command")
+
+    # A symbol write reaches the lookup with or without address bit 15; the lookup refuses bit 15
+    for addr in (0x0ABC, regs.SYMBOL_BY_ID | 0x0123):
+        data = rng.getrandbits(77)
+        units.seen.clear()
+        status = await command(axil, watchdog, "SYMBOL", regs.OP_WRITE, 3, addr, data)
+        assert status == 0 and units.seen == [(PORT_NAMES.index("lookup3"), regs.OP_WRITE, 0, addr, data)], units.seen
+    status = await command(axil, watchdog, "SYMBOL", regs.OP_WRITE, 3, 0x1000, 0)
+    assert status == regs.TBL_ERROR, "symbol write past the table was not refused"
+    dut._log.info("symbol writes pass the window")
