@@ -29,6 +29,11 @@
 #define SNG_TBL_STATUS       0x0084u
 #define SNG_TBL_DATA(k)      (0x0090u + 4u * (k))
 #define SNG_TBL_DATA_WORDS   6u
+#define SNG_ECC_STATUS       0x0100u
+#define SNG_PATROL_INTERVAL  0x0104u
+#define SNG_ECC_INJECT       0x0108u
+#define SNG_ECC_CORR_LOG     0x010Cu
+#define SNG_ECC_UNCORR_LOG   0x0110u
 
 /* BUILD */
 #define SNG_BUILD_NAV_PUB (1u << 0)
@@ -78,7 +83,9 @@
 #define SNG_IRQ_INSERT_FAIL   (1u << 3)
 #define SNG_IRQ_FRAME_KILL    (1u << 4)
 #define SNG_IRQ_TABLE_DONE    (1u << 5)
-#define SNG_IRQ_ALL           0x0000003Fu
+#define SNG_IRQ_ECC_CORRECTED     (1u << 6)
+#define SNG_IRQ_ECC_UNCORRECTABLE (1u << 7)
+#define SNG_IRQ_ALL           0x000000FFu
 
 /* COUNTER_CLEAR */
 #define SNG_COUNTER_CLEAR_ALL (1u << 0)
@@ -103,6 +110,45 @@
 #define SNG_TBL_STATUS_ERROR   (1u << 1)
 #define SNG_TBL_STATUS_IGNORED (1u << 2)
 #define SNG_TBL_STATUS_TIMEOUT (1u << 3)
+#define SNG_TBL_STATUS_ECC_ERROR (1u << 4)
+
+/* ECC_STATUS, write 1 to clear */
+#define SNG_ECC_STATUS_UNCORRECTABLE (1u << 0)
+
+/* ECC_INJECT */
+#define SNG_ECC_INJECT_BIT0_SHIFT  0
+#define SNG_ECC_INJECT_BIT0_MASK   0x000000FFu
+#define SNG_ECC_INJECT_BIT1_SHIFT  8
+#define SNG_ECC_INJECT_BIT1_MASK   0x0000FF00u
+#define SNG_ECC_INJECT_TWO         (1u << 16)
+#define SNG_ECC_INJECT_TABLE_SHIFT 20
+#define SNG_ECC_INJECT_TABLE_MASK  0x00F00000u
+#define SNG_ECC_INJECT_ARMED       (1u << 31)
+#define SNG_ECC_INJECT_ONE(table, bit0)                                                        \
+  (SNG_ECC_INJECT_ARMED | (((unsigned)(table) << SNG_ECC_INJECT_TABLE_SHIFT) & SNG_ECC_INJECT_TABLE_MASK) | \
+   (((unsigned)(bit0) << SNG_ECC_INJECT_BIT0_SHIFT) & SNG_ECC_INJECT_BIT0_MASK))
+#define SNG_ECC_INJECT_TWO_BITS(table, bit0, bit1)                                    \
+  (SNG_ECC_INJECT_ONE(table, bit0) | SNG_ECC_INJECT_TWO |                             \
+   (((unsigned)(bit1) << SNG_ECC_INJECT_BIT1_SHIFT) & SNG_ECC_INJECT_BIT1_MASK))
+
+/* ECC_CORR_LOG and ECC_UNCORR_LOG */
+#define SNG_ECC_LOG_ADDR_SHIFT   0
+#define SNG_ECC_LOG_ADDR_MASK    0x0000FFFFu
+#define SNG_ECC_LOG_SLICE_SHIFT  16
+#define SNG_ECC_LOG_SLICE_MASK   0x00030000u
+#define SNG_ECC_LOG_SET          (1u << 18)
+#define SNG_ECC_LOG_MEMORY_SHIFT 20
+#define SNG_ECC_LOG_MEMORY_MASK  0x00700000u
+#define SNG_ECC_LOG_VALID        (1u << 31)
+
+/* Memory codes of the ECC logs and counters */
+#define SNG_ECC_MEM_LIST         0u
+#define SNG_ECC_MEM_LEG_STATE    1u
+#define SNG_ECC_MEM_LEG_CONFIG   2u
+#define SNG_ECC_MEM_SYMBOL       3u
+#define SNG_ECC_MEM_SCRUB_LIST   4u
+#define SNG_ECC_MEM_SCRUB_BASKET 5u
+#define SNG_ECC_MEMS             6u
 
 /* Table codes */
 #define SNG_TBL_SYMBOL       0u
@@ -132,7 +178,7 @@
 #define SNG_INDIRECT_ENTRIES 256u
 #define SNG_CHANNELS         64u
 
-/* Symbol table address and words */
+/* Symbol table address and words; a write stores bits 76:0 as the whole place and takes bit 15 clear */
 #define SNG_SYMBOL_BY_ID         (1u << 15)
 #define SNG_SYMBOL_ADDR(way, bucket, slot) \
   ((((unsigned)(way) & 1u) << 11) | (((unsigned)(bucket) & 0x3FFu) << 1) | ((unsigned)(slot) & 1u))
@@ -251,6 +297,7 @@
 #define SNG_CNT_SLICE(slice, event) (0x1200u + 0x40u * (slice) + 4u * (event))
 #define SNG_CNT_OUT(event)         (0x1300u + 4u * (event))
 #define SNG_CNT_SCRUB(event)       (0x1380u + 4u * (event))
+#define SNG_CNT_ECC(memory, event) (0x1400u + 0x08u * (memory) + 4u * (event))
 
 enum sng_parse_event {
   SNG_EV_PARSE_FRAME,
@@ -293,6 +340,7 @@ enum sng_slice_event {
   SNG_EV_SLICE_KILLED,
   SNG_EV_SLICE_STALE,
   SNG_EV_SLICE_UNDO,
+  SNG_EV_SLICE_ECC_DROP,
   SNG_EV_SLICE_COUNT
 };
 
@@ -311,6 +359,12 @@ enum sng_scrub_event {
   SNG_EV_SCRUB_SWAP,
   SNG_EV_SCRUB_ORDER,
   SNG_EV_SCRUB_COUNT
+};
+
+enum sng_ecc_event {
+  SNG_EV_ECC_CORRECTED,
+  SNG_EV_ECC_UNCORRECTABLE,
+  SNG_EV_ECC_COUNT
 };
 
 /* Trigger stream message (trig_msg_t) */
