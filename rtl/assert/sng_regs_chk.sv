@@ -32,7 +32,13 @@ module sng_regs_chk
     input logic                       note_busy,
     input logic                       note_hold,
     input logic                       bg_req_valid,
-    input logic                       init_done
+    input logic                       init_done,
+    input logic                       ecc_status,
+    input logic                       ecc_status_clear,
+    input logic                       ecc_sticky_found,
+    input logic                       ecc_rebuild,
+    input logic                       ecc_shared_count,
+    input logic                       inject_used
 );
 
   localparam int unsigned WRITE_RESPONSE_CYCLES = 2;
@@ -186,6 +192,25 @@ module sng_regs_chk
   a_held_then_sent :
   assert property (verdict_q && !sent && !note_hold |=> sent || !note_busy);
 
+  // ECC status: rebuild pulses once for each clear of a set bit, a meeting error keeps it set
+  a_rebuild_after_clear :
+  assert property (ecc_rebuild |-> $past(ecc_status_clear && ecc_status));
+  a_rebuild_pulse :
+  assert property (ecc_rebuild |=> !ecc_rebuild);
+  a_status_kept :
+  assert property (ecc_sticky_found |=> ecc_status);
+
+  // Injection rides only on a write, insert or delete
+  a_flip_on_write :
+  assert property (|host_req_valid && host_req.flip.valid |-> host_req.op != HOST_READ);
+
+  c_ecc_shared_count :
+  cover property (ecc_shared_count);
+  c_ecc_clear_meets_error :
+  cover property (ecc_status_clear && ecc_sticky_found);
+  c_inject_used :
+  cover property (inject_used);
+
 endmodule
 
 bind sng_regs sng_regs_chk u_sng_regs_chk (
@@ -217,5 +242,11 @@ bind sng_regs sng_regs_chk u_sng_regs_chk (
     .note_busy     (table_note.busy),
     .note_hold     (table_note.hold),
     .bg_req_valid  (basket_bg.req_valid),
-    .init_done     (init_done)
+    .init_done     (init_done),
+    .ecc_status      (ecc_uncorrectable),
+    .ecc_status_clear(ecc_status_clear),
+    .ecc_sticky_found(sticky_found),
+    .ecc_rebuild     (ecc_rebuild),
+    .ecc_shared_count(ecc_step_q[ECC_MEM_LIST][EV_ECC_CORRECTED] > 1),
+    .inject_used     (inject_used)
 );

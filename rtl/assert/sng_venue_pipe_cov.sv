@@ -15,6 +15,9 @@ module sng_venue_pipe_cov
     input logic                           known,
     input logic                           gap_declared,
     input logic                           gap_held,
+    input logic                           ecc_gap,
+    input logic                           ecc_gap_waits,
+    input logic                           ecc_gap_first,
     input logic     [LANES_PER_VENUE-1:0] verdict_valid,
     input verdict_t [LANES_PER_VENUE-1:0] verdict
 );
@@ -106,6 +109,16 @@ module sng_venue_pipe_cov
   c_gap_held :
   cover property (@(posedge clk) disable iff (!rst_n) gap_declared && gap_held);
 
+  // Slice gap request declared, and the request and a lane's gap taking turns
+  c_ecc_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_gap);
+
+  c_ecc_gap_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_gap_waits);
+
+  c_ecc_gap_first :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_gap_first);
+
 endmodule
 
 bind sng_venue_pipe sng_venue_pipe_cov u_cov (
@@ -120,6 +133,9 @@ bind sng_venue_pipe sng_venue_pipe_cov u_cov (
     .known        (known[sel]),
     .gap_declared (accept && declares_gap[sel]),
     .gap_held     (age_q[sel] != '0),
+    .ecc_gap      (ecc_take),
+    .ecc_gap_waits(accept && declares_gap[sel] && ecc_valid),
+    .ecc_gap_first(ecc_take && |gap_due),
     .verdict_valid(verdict_valid),
     .verdict      (verdict)
 );
