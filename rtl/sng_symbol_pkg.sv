@@ -18,7 +18,12 @@ package sng_symbol_pkg;
 
   typedef sym_entry_t [SYM_SLOTS-1:0] sym_bucket_t;
 
-  localparam int unsigned SYM_BUCKET_BITS = $bits(sym_bucket_t);
+  // Stored code word of one place, and a bucket row of two
+  typedef logic [SYM_SLOT_CODE_W-1:0] sym_code_t;
+
+  typedef sym_code_t [SYM_SLOTS-1:0] sym_row_t;
+
+  localparam int unsigned SYM_BUCKET_BITS = $bits(sym_row_t);
 
   // Place of one entry in the table
   typedef struct packed {

@@ -23,6 +23,11 @@ module sng_symbol_lookup_chk
     input logic        [           EPOCH_W-1:0]               look_epoch,
     input logic        [SYM_WAYS*SYM_SLOTS-1:0]               look_match,
     input sym_bucket_t [          SYM_WAYS-1:0]               look_bucket,
+    input logic                                               look_dirty,
+    input logic                                               hold,
+    input logic                                               push,
+    input leg_rec_t                                           push_data,
+    input logic        [          SYM_WAYS-1:0][SYM_SLOTS-1:0] bad,
     input logic        [                   2:0]               out_count,
     input logic                                               lookup_room,
     input logic        [          SYM_WAYS-1:0]               engine_request,
@@ -30,6 +35,15 @@ module sng_symbol_lookup_chk
     input logic                                               engine_grant,
     input logic        [                   6:0]               engine_wait,
     input logic        [          SYM_WAYS-1:0]               engine_write,
+    input logic                                               patrol_request,
+    input logic                                               patrol_grant,
+    input logic        [                   6:0]               patrol_wait,
+    input logic                                               patrol_check,
+    input logic                                               writeback_valid,
+    input logic                                               writeback_stale,
+    input logic                                               writeback_write,
+    input logic        [          SYM_WAYS-1:0]               write_en,
+    input ecc_report_t [       ECC_REPORTS-1:0]               report,
     input logic                                               miss_event,
     input logic                                               fail_event
 );
@@ -85,7 +99,7 @@ module sng_symbol_lookup_chk
   for (genvar first = 0; first < SYM_WAYS * SYM_SLOTS; first++) begin : g_first
     for (genvar second = first + 1; second < SYM_WAYS * SYM_SLOTS; second++) begin : g_second
       a_one_leg :
-      assert property (look_valid && look_match[first] && look_match[second] |->
+      assert property (look_valid && !hold && !look_dirty && look_match[first] && look_match[second] |->
           look_bucket[first/SYM_SLOTS][first%SYM_SLOTS].leg
           == look_bucket[second/SYM_SLOTS][second%SYM_SLOTS].leg);
     end
@@ -109,7 +123,41 @@ module sng_symbol_lookup_chk
   a_grant_asked :
   assert property (engine_grant |-> (engine_request != '0));
   a_idle_granted :
-  assert property ((engine_request != '0) && !(in_valid && in_ready) |-> engine_grant);
+  assert property ((engine_request != '0) && !(in_valid && in_ready) && !hold && (patrol_wait != 7'd64)
+                   |-> engine_grant);
+
+  // One reader a cycle, and none while a record waits for its corrected words
+  a_one_reader :
+  assert property ($onehot0({in_valid && in_ready, engine_grant, patrol_grant}));
+  a_hold_closed :
+  assert property (hold |-> !in_ready && !engine_grant && !patrol_grant);
+
+  // No raw compare is used beside an error, and only a bad place loses a record
+  a_raw_clean :
+  assert property (push && !hold |-> !look_dirty);
+  a_lost_bad :
+  assert property (push && push_data.lost |-> hold && (bad != '0));
+  a_lost_no_miss :
+  assert property (push |=> !miss_event);
+
+  // Patrol reads wait at most 64 cycles and never overlap a write-back
+  a_patrol_wait_bound :
+  assert property (patrol_wait <= 7'd64);
+  a_patrol_forced :
+  assert property (patrol_request && (patrol_wait == 7'd64) && !hold && (engine_wait != 7'd64) |-> patrol_grant);
+  a_patrol_one_row :
+  assert property (patrol_grant |-> !patrol_check && !writeback_valid);
+  a_writeback_fresh :
+  assert property (writeback_write |-> writeback_valid && !writeback_stale);
+  a_writeback_yields :
+  assert property (writeback_write |-> (write_en & ~engine_write) != '0);
+
+  // Every report names the symbol table of this slice
+  for (genvar lane = 0; lane < ECC_REPORTS; lane++) begin : g_report
+    a_report_mem :
+    assert property (report[lane].valid |-> report[lane].mem == ECC_MEM_SYMBOL && report[lane].slice == '0
+                     && !report[lane].set);
+  end
 
   // A waiting read holds its request and gets the port within 64 cycles
   a_request_held :
@@ -121,11 +169,11 @@ module sng_symbol_lookup_chk
   a_wait_bound :
   assert property (engine_wait <= 7'd64);
   a_forced_slot :
-  assert property ((engine_request != '0) && (engine_wait == 7'd64) |-> engine_grant);
+  assert property ((engine_request != '0) && (engine_wait == 7'd64) && !hold |-> engine_grant);
 
-  // The input closes only for a full queue, the sweep or a forced slot
+  // The input closes only for a full queue, the sweep, a forced slot or a record held for correction
   a_refuse_forced :
-  assert property (lookup_room && !in_ready |-> engine_wait == 7'd64);
+  assert property (lookup_room && !in_ready |-> (engine_wait == 7'd64) || (patrol_wait == 7'd64) || hold);
 
   // Misses follow a lookup
   a_miss_after_lookup :
@@ -153,6 +201,11 @@ bind sng_symbol_lookup sng_symbol_lookup_chk u_chk (
     .look_epoch    (look_order_q.epoch),
     .look_match    (look_match),
     .look_bucket   (look_bucket),
+    .look_dirty    (look_dirty),
+    .hold          (fix_valid_q),
+    .push          (push),
+    .push_data     (push_data),
+    .bad           (bad_q),
     .out_count     (out_count),
     .lookup_room   (lookup_room),
     .engine_request(table_rd_req),
@@ -160,6 +213,15 @@ bind sng_symbol_lookup sng_symbol_lookup_chk u_chk (
     .engine_grant  (table_grant),
     .engine_wait   (table_wait_q),
     .engine_write  (table_we),
+    .patrol_request(patrol_req),
+    .patrol_grant  (patrol_grant),
+    .patrol_wait   (patrol_wait_q),
+    .patrol_check  (patrol_check_q),
+    .writeback_valid(wb_valid_q),
+    .writeback_stale(wb_stale_q),
+    .writeback_write(wb_write),
+    .write_en      (write_en),
+    .report        (ecc.report),
     .miss_event    (events[EV_SLICE_LOOKUP_MISS]),
     .fail_event    (events[EV_SLICE_INSERT_FAIL])
 );
