@@ -113,6 +113,7 @@ module sng_symbol_lookup
   logic                                                         wb_drop;
 
   // Error reports
+  logic        [SLOT_PLACES-1:0]                                report_found;
   ecc_report_t [ ECC_REPORTS-1:0]                               report_q;
 
   sng_symbol_update u_update (
@@ -448,15 +449,21 @@ module sng_symbol_lookup
   end
 
   // Report every error found, one place to each report lane
+  always_comb begin
+    for (int unsigned place = 0; place < SLOT_PLACES; place++) begin
+      report_found[place] = (look_check || table_check || patrol_check_q) && read_ways_q[place/SYM_SLOTS]
+                            && place_dirty[place/SYM_SLOTS][place%SYM_SLOTS];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report_q <= '0;
     end else begin
       for (int unsigned place = 0; place < SLOT_PLACES; place++) begin
         report_q[place] <= '{
-            valid: (look_check || table_check || patrol_check_q)
-                   && read_ways_q[place/SYM_SLOTS] && place_dirty[place/SYM_SLOTS][place%SYM_SLOTS],
-            uncorrectable: place_bad[place/SYM_SLOTS][place%SYM_SLOTS],
+            valid: report_found[place],
+            uncorrectable: report_found[place] && place_bad[place/SYM_SLOTS][place%SYM_SLOTS],
             mem: ECC_MEM_SYMBOL,
             set: 1'b0,
             slice: '0,
