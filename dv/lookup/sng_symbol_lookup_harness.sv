@@ -20,9 +20,12 @@ module sng_symbol_lookup_harness
     output logic      host_rsp_valid,
     output host_rsp_t host_rsp,
 
-    output logic [        EPOCHS-1:0] busy,
-    output logic [EV_SLICE_COUNT-1:0] events,
-    output logic                      init_done
+    input logic [15:0] patrol_interval,
+
+    output logic        [        EPOCHS-1:0] busy,
+    output logic        [EV_SLICE_COUNT-1:0] events,
+    output ecc_report_t [   ECC_REPORTS-1:0] ecc_report,
+    output logic                             init_done
 );
 
   sng_stream_if #(
@@ -66,7 +69,13 @@ module sng_symbol_lookup_harness
   );
   cfg_t cfg;
 
-  assign cfg = '0;
+  // Set only the patrol interval of the configuration
+  always_comb begin
+    cfg = '0;
+    cfg.patrol_interval = patrol_interval;
+  end
+
+  assign ecc_report = ecc.report;
 
   sng_symbol_lookup u_dut (
       .clk      (clk),

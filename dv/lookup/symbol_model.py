@@ -1,10 +1,21 @@
 """Reference model of a slice's symbol table: two-way cuckoo hash with two slots a bucket."""
 
+import ecc
+
 WAYS = 2
 SLOTS = 2
 BUCKETS = 1024
 BUCKET_W = 10
 MAX_MOVES = 32
+PLACE_BITS = ecc.SYMBOL_PLACE
+CODE_BITS = ecc.code_width(PLACE_BITS)
+VALID_BIT = 76
+ID_MASK = (1 << 64) - 1
+LEG_MASK = (1 << 12) - 1
+
+# What a place or a lookup can read besides an entry
+BAD = "bad"
+LOST = "lost"
 
 # Parity masks of the cuckoo hashes: bit i of way w is the parity of the ID under mask w * 10 + i
 HASH_MASK = [
@@ -54,89 +65,142 @@ class HashSolver:
 
 
 class SymbolTable:
-    """Table contents and the host operations, with the victim rule of the specification."""
+    """Stored code words of the table and the host operations, with the victim rule of the specification.
+
+    A place reads as None when empty, BAD when its word has an uncorrectable error, or (ID, leg).
+    """
 
     def __init__(self):
         self.clear()
 
     def clear(self):
-        self.ways = [[[None] * SLOTS for _ in range(BUCKETS)] for _ in range(WAYS)]
+        self.words = [[[0] * SLOTS for _ in range(BUCKETS)] for _ in range(WAYS)]
+
+    @property
+    def ways(self):
+        return [[[self.read((way, bucket, slot)) for slot in range(SLOTS)] for bucket in range(BUCKETS)]
+                for way in range(WAYS)]
 
     def homes(self, ident):
         return [bucket_hash(ident, way) for way in range(WAYS)]
 
-    def find(self, ident):
-        homes = self.homes(ident)
-        for way in range(WAYS):
-            for slot in range(SLOTS):
-                entry = self.ways[way][homes[way]][slot]
-                if entry is not None and entry[0] == ident:
-                    return (way, homes[way], slot)
-        return None
-
-    def lookup(self, ident):
-        loc = self.find(ident)
-        if loc is None:
-            return None
+    def status(self, loc):
         way, bucket, slot = loc
-        return self.ways[way][bucket][slot][1]
+        return ecc.decode(self.words[way][bucket][slot], PLACE_BITS)[1]
 
     def read(self, loc):
         way, bucket, slot = loc
-        return self.ways[way][bucket][slot]
+        data, status = ecc.decode(self.words[way][bucket][slot], PLACE_BITS)
+        if status == ecc.UNCORRECTABLE:
+            return BAD
+        if not (data >> VALID_BIT) & 1:
+            return None
+        return (data & ID_MASK, (data >> 64) & LEG_MASK)
+
+    def stored_data(self, loc):
+        way, bucket, slot = loc
+        return self.words[way][bucket][slot] & ((1 << PLACE_BITS) - 1)
+
+    def write_place(self, loc, data, flips=()):
+        """Writes a whole row as the engine does: the place's new word, the other slot as read and corrected."""
+        way, bucket, slot = loc
+        other = slot ^ 1
+        kept, status = ecc.decode(self.words[way][bucket][other], PLACE_BITS)
+        if status == ecc.CORRECTED:
+            self.words[way][bucket][other] = ecc.encode(kept, PLACE_BITS)
+        self.words[way][bucket][slot] = ecc.flip(ecc.encode(data, PLACE_BITS),
+                                                 *[bit for bit in flips if bit < CODE_BITS])
+
+    def plant(self, loc, *bits):
+        way, bucket, slot = loc
+        self.words[way][bucket][slot] = ecc.flip(self.words[way][bucket][slot], *bits)
+
+    def repair_row(self, way, bucket):
+        """A patrol write-back: every correctable word of the row takes its corrected value."""
+        for slot in range(SLOTS):
+            data, status = ecc.decode(self.words[way][bucket][slot], PLACE_BITS)
+            if status == ecc.CORRECTED:
+                self.words[way][bucket][slot] = ecc.encode(data, PLACE_BITS)
+
+    def places(self, ident):
+        homes = self.homes(ident)
+        return [(way, homes[way], slot) for way in range(WAYS) for slot in range(SLOTS)]
+
+    def find(self, ident):
+        for loc in self.places(ident):
+            entry = self.read(loc)
+            if entry is not None and entry is not BAD and entry[0] == ident:
+                return loc
+        return None
+
+    def lookup(self, ident):
+        """The leg, None for a miss, or LOST for a record that finds no match beside a bad place."""
+        loc = self.find(ident)
+        if loc is None:
+            return LOST if any(self.read(place) is BAD for place in self.places(ident)) else None
+        return self.read(loc)[1]
 
     def count(self):
-        return sum(entry is not None for way in self.ways for bucket in way for entry in bucket)
+        return sum(entry is not None and entry is not BAD
+                   for way in self.ways for bucket in way for entry in bucket)
 
-    def delete(self, ident):
+    def delete(self, ident, flips=()):
         """Returns (error, loc, old entry)."""
         loc = self.find(ident)
         if loc is None:
             return True, None, None
-        way, bucket, slot = loc
-        old = self.ways[way][bucket][slot]
-        self.ways[way][bucket][slot] = None
+        old = self.read(loc)
+        self.write_place(loc, 0, flips)
         return False, loc, old
 
-    def insert(self, ident, leg):
+    def write(self, loc, data, flips=()):
+        self.write_place(loc, data, flips)
+
+    def insert(self, ident, leg, flips=()):
         """Returns (error, existed, loc, moves)."""
         loc = self.find(ident)
         if loc is not None:
-            way, bucket, slot = loc
-            self.ways[way][bucket][slot] = (ident, leg)
+            self.write_place(loc, pack_entry((ident, leg)), flips)
             return False, True, loc, 0
-        homes = self.homes(ident)
-        for way in range(WAYS):
-            for slot in range(SLOTS):
-                if self.ways[way][homes[way]][slot] is None:
-                    self.ways[way][homes[way]][slot] = (ident, leg)
-                    return False, False, (way, homes[way], slot), 0
+        for loc in self.places(ident):
+            if self.read(loc) is None:
+                self.write_place(loc, pack_entry((ident, leg)), flips)
+                return False, False, loc, 0
 
-        # Walk from way 0; victim k prefers slot bit 1 of k and never takes a place already on the path
+        # Walk from way 0; victim k prefers slot bit 1 of k and never takes a place already on the path or a bad one
+        homes = self.homes(ident)
         path = []
         way, bucket = 0, homes[0]
         while True:
             if path:
-                free = [slot for slot in range(SLOTS) if self.ways[way][bucket][slot] is None]
+                free = [slot for slot in range(SLOTS) if self.read((way, bucket, slot)) is None]
                 if free:
                     target = (way, bucket, free[0])
                     break
                 if len(path) == MAX_MOVES:
                     return True, False, None, len(path)
-            taken = [(way, bucket, slot) in path for slot in range(SLOTS)]
+            taken = [(way, bucket, slot) in path or self.read((way, bucket, slot)) is BAD for slot in range(SLOTS)]
             if all(taken):
                 return True, False, None, len(path)
             slot = (len(path) >> 1) & 1
             if taken[slot]:
                 slot ^= 1
             path.append((way, bucket, slot))
-            victim = self.ways[way][bucket][slot][0]
+            victim = self.read((way, bucket, slot))[0]
             way ^= 1
             bucket = bucket_hash(victim, way)
 
         # Move from the free end back to the start
         for source in reversed(path):
-            self.ways[target[0]][target[1]][target[2]] = self.ways[source[0]][source[1]][source[2]]
+            self.write_place(target, pack_entry(self.read(source)))
             target = source
-        self.ways[target[0]][target[1]][target[2]] = (ident, leg)
+        self.write_place(target, pack_entry((ident, leg)), flips)
         return False, False, target, len(path)
+
+
+def pack_entry(entry):
+    """Data word of a place: valid, leg, ID."""
+    if entry is None:
+        return 0
+    ident, leg = entry
+    return (1 << VALID_BIT) | (leg << 64) | ident

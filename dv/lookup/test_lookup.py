@@ -4,12 +4,13 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from symbol_model import BUCKETS, MAX_MOVES, SLOTS, HashSolver, SymbolTable, bucket_hash
+from symbol_model import BAD, BUCKETS, LOST, MAX_MOVES, SLOTS, HashSolver, SymbolTable, bucket_hash, pack_entry
 
 HOST_READ, HOST_WRITE, HOST_INSERT, HOST_DELETE = 0, 1, 2, 3
 TBL_SYMBOL = 0
+ECC_MEM_SYMBOL = 3
 EV_SLICE_LOOKUP_MISS, EV_SLICE_INSERT_FAIL = 0, 1
 WATCHDOG_CYCLES = 5000
 FORCE_WAIT = 64
@@ -41,13 +42,14 @@ def make_record(rng, ident):
 
 
 def unpack_leg_rec(value):
-    """leg_rec_t: body 192, venue 2, gap epoch 16, order 14, leg 12."""
+    """leg_rec_t: lost 1, body 192, venue 2, gap epoch 16, order 14, leg 12."""
     return {
         "leg": value & 0xFFF,
         "order": (value >> 12) & 0x3FFF,
         "gap": (value >> 26) & 0xFFFF,
         "venue": (value >> 42) & 0x3,
-        "body": value >> 44,
+        "body": (value >> 44) & ((1 << 192) - 1),
+        "lost": (value >> 236) & 1,
     }
 
 
@@ -60,8 +62,24 @@ def unpack_loc(value):
     return ((value >> 11) & 1, (value >> 1) & 0x3FF, value & 1)
 
 
-def host_word(op, addr=0, wdata=0, table=TBL_SYMBOL):
-    return (op << 212) | (table << 208) | (addr << 192) | wdata
+def host_word(op, addr=0, wdata=0, table=TBL_SYMBOL, flips=()):
+    """host_req_t: flip (valid, two, bit0, bit1) 18, op 2, table 4, address 16, data 192."""
+    flip = 0
+    if flips:
+        flip = (1 << 17) | (int(len(flips) == 2) << 16) | (flips[0] << 8) | (flips[-1] if len(flips) == 2 else 0)
+    return (flip << 214) | (op << 212) | (table << 208) | (addr << 192) | wdata
+
+
+def unpack_report(value):
+    """ecc_report_t: valid, uncorrectable, memory 3, set, slice 2, address 16."""
+    return {
+        "valid": (value >> 23) & 1,
+        "uncorrectable": (value >> 22) & 1,
+        "mem": (value >> 19) & 7,
+        "set": (value >> 18) & 1,
+        "slice": (value >> 16) & 3,
+        "loc": unpack_loc(value & 0xFFFF),
+    }
 
 
 def unpack_rsp(value):
@@ -69,6 +87,8 @@ def unpack_rsp(value):
     entry = rdata & ((1 << 77) - 1)
     return {
         "error": (value >> 192) & 1,
+        "ecc_error": (value >> 193) & 1,
+        "entry": entry,
         "existed": (rdata >> 95) & 1,
         "moves": (rdata >> 89) & 0x3F,
         "loc": unpack_loc((rdata >> 77) & 0xFFF),
@@ -102,6 +122,8 @@ class Bench:
         self.stable_legs = {}
         self.pending = {}        # IDs with a host operation in progress and the legs a lookup may see
         self.errors = []
+        self.reports = []        # (cycle, place, uncorrectable) of every ECC report
+        self.lost_seen = 0
         self.running = True
 
     async def start(self):
@@ -110,6 +132,8 @@ class Bench:
         self.dut.out_ready.value = 1
         self.dut.host_req_valid.value = 0
         self.dut.host_req.value = 0
+        self.dut.patrol_interval.value = 0
+        self.dut.rst_n.value = 0
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         cocotb.start_soon(self.cycle_loop())
 
@@ -150,6 +174,8 @@ class Bench:
         if ident in self.stable_legs:
             return ("hit", self.stable_legs[ident])
         leg = self.model.lookup(ident)
+        if leg is LOST:
+            return ("lost", None)
         return ("miss", None) if leg is None else ("hit", leg)
 
     async def cycle_loop(self):
@@ -167,7 +193,7 @@ class Bench:
                 offered = None
                 outcome = self.expect_for(record)
                 self.expected.append((record, outcome))
-                if outcome[0] == "hit":
+                if outcome[0] in ("hit", "lost"):
                     self.inflight.append(record)
                 self.accepted += 1
                 self.progress = self.cycle
@@ -192,6 +218,14 @@ class Bench:
                     self.refused.append(self.cycle)
             if int(dut.out_valid.value) and int(dut.out_ready.value):
                 give = int(dut.out_data.value)
+            value = dut.ecc_report.value
+            reports = int(value) if value.is_resolvable else 0
+            for lane in range(4):
+                report = unpack_report(reports >> (24 * lane))
+                if report["valid"]:
+                    if (report["mem"], report["set"], report["slice"]) != (ECC_MEM_SYMBOL, 0, 0):
+                        self.errors.append(f"cycle {self.cycle}: report {report} names another memory")
+                    self.reports.append((self.cycle, report["loc"], report["uncorrectable"]))
             events = int(dut.events.value)
             self.misses_seen += (events >> EV_SLICE_LOOKUP_MISS) & 1
             self.fails_seen += (events >> EV_SLICE_INSERT_FAIL) & 1
@@ -205,7 +239,7 @@ class Bench:
         got = unpack_leg_rec(value)
         while self.expected:
             record, outcome = self.expected[0]
-            if outcome[0] == "hit" or (outcome[0] == "either" and got["body"] == record["body"]):
+            if outcome[0] in ("hit", "lost") or (outcome[0] == "either" and got["body"] == record["body"]):
                 break
             self.expected.pop(0)
             self.misses_expected += 1
@@ -213,23 +247,25 @@ class Bench:
             self.errors.append(f"cycle {self.cycle}: unexpected output id {body_id(got['body']):#x}")
             return
         record, outcome = self.expected.pop(0)
-        if outcome[0] == "hit":
+        if outcome[0] in ("hit", "lost"):
             self.inflight.remove(record)
         self.latencies.append(self.cycle - record["accepted_at"])
-        leg = outcome[1] if outcome[0] == "hit" else got["leg"]
+        lost = int(outcome[0] == "lost")
+        self.lost_seen += lost
+        leg = outcome[1] if outcome[0] == "hit" else 0 if lost else got["leg"]
         if outcome[0] == "either" and leg not in outcome[1]:
             self.errors.append(f"cycle {self.cycle}: id {record['id']:#x} leg {leg} not in {outcome[1]}")
         want = {"body": record["body"], "venue": record["venue"], "gap": record["gap"],
-                "order": record["order"], "leg": leg}
+                "order": record["order"], "leg": leg, "lost": lost}
         if got != want:
             self.errors.append(f"cycle {self.cycle}: id {record['id']:#x} got {got} want {want}")
         self.delivered += 1
 
-    async def host(self, op, addr=0, wdata=0, table=TBL_SYMBOL):
+    async def host(self, op, addr=0, wdata=0, table=TBL_SYMBOL, flips=()):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.host_req_valid.value = 1
-        dut.host_req.value = host_word(op, addr, wdata, table)
+        dut.host_req.value = host_word(op, addr, wdata, table, flips)
         waited = 0
         while True:
             await ReadOnly()
@@ -252,11 +288,11 @@ class Bench:
             assert waited < WATCHDOG_CYCLES, "host response never came"
         return rsp
 
-    async def insert(self, ident, leg):
+    async def insert(self, ident, leg, flips=()):
         old = self.model.lookup(ident)
         self.pending[ident] = {old, leg}
-        error, existed, loc, moves = self.model.insert(ident, leg)
-        rsp = await self.host(HOST_INSERT, wdata=(leg << 64) | ident)
+        error, existed, loc, moves = self.model.insert(ident, leg, flips)
+        rsp = await self.host(HOST_INSERT, wdata=(leg << 64) | ident, flips=flips)
         del self.pending[ident]
         assert rsp["error"] == int(error), f"insert {ident:#x}: error {rsp['error']} want {error}"
         if error:
@@ -266,10 +302,10 @@ class Bench:
         assert rsp["moves"] == moves, f"insert {ident:#x}: {rsp['moves']} moves want {moves}"
         return rsp
 
-    async def delete(self, ident):
+    async def delete(self, ident, flips=()):
         self.pending[ident] = {self.model.lookup(ident), None}
-        error, loc, old = self.model.delete(ident)
-        rsp = await self.host(HOST_DELETE, wdata=ident)
+        error, loc, old = self.model.delete(ident, flips)
+        rsp = await self.host(HOST_DELETE, wdata=ident, flips=flips)
         del self.pending[ident]
         assert rsp["error"] == int(error), f"delete {ident:#x}: error {rsp['error']} want {error}"
         if not error:
@@ -281,6 +317,19 @@ class Bench:
         assert rsp["error"] == 0
         return rsp
 
+    async def write(self, loc, data, flips=()):
+        """Symbol write of a whole place with a data word (valid, leg, ID)."""
+        self.model.write(loc, data, flips)
+        rsp = await self.host(HOST_WRITE, addr=pack_loc(loc), wdata=data, flips=flips)
+        assert rsp["error"] == 0 and rsp["ecc_error"] == 0, f"write {loc}: {rsp}"
+        assert rsp["loc"] == loc and rsp["entry"] == data and rsp["existed"] == 0 and rsp["moves"] == 0, \
+            f"write {loc}: {rsp}"
+        return rsp
+
+    def take_reports(self):
+        reports, self.reports = self.reports, []
+        return reports
+
     async def check_table(self):
         """Reads every place of the table through the host port and compares with the model."""
         for way in range(2):
@@ -288,6 +337,11 @@ class Bench:
                 for slot in range(SLOTS):
                     rsp = await self.read_loc((way, bucket, slot))
                     entry = self.model.read((way, bucket, slot))
+                    if entry is BAD:
+                        assert rsp["ecc_error"] == 1 and rsp["entry"] == self.model.stored_data((way, bucket, slot)), \
+                            f"place {(way, bucket, slot)} should read as bad: {rsp}"
+                        continue
+                    assert rsp["ecc_error"] == 0, f"place {(way, bucket, slot)}: {rsp}"
                     if entry is None:
                         assert rsp["valid"] == 0, f"place {(way, bucket, slot)} should be free: {rsp}"
                     else:
@@ -297,6 +351,7 @@ class Bench:
     async def drain(self, limit=WATCHDOG_CYCLES):
         """Waits until every accepted record has left; records that may have missed are counted as misses."""
         start = self.cycle
+        self.progress = max(self.progress, self.cycle)
         while self.queue or self.inflight:
             await RisingEdge(self.dut.clk)
             assert self.cycle - self.progress < limit, "lookup pipeline made no progress"
@@ -306,7 +361,7 @@ class Bench:
             await RisingEdge(self.dut.clk)
         self.out_stall = stall
         for _, outcome in self.expected:
-            assert outcome[0] != "hit", "a hit was never delivered"
+            assert outcome[0] not in ("hit", "lost"), "a hit or a lost record was never delivered"
             self.misses_expected += 1
         self.expected.clear()
         await ReadOnly()
@@ -576,7 +631,7 @@ async def test_host_errors(dut):
     assert rsp["error"] == 1
     rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=absent)
     assert rsp["error"] == 1
-    rsp = await bench.host(HOST_WRITE, wdata=ident)
+    rsp = await bench.host(HOST_WRITE, addr=1 << 15, wdata=ident)
     assert rsp["error"] == 1
     rsp = await bench.host(HOST_INSERT, wdata=absent, table=1)
     assert rsp["error"] == 1
@@ -810,4 +865,359 @@ async def test_command_timing(dut):
     dut._log.info("under a record every cycle each command read waited %d cycles, %d forced slots",
                   FORCE_WAIT, forced)
     await bench.drain()
+    bench.finish()
+
+
+PATROL_INTERVAL = 4
+ROWS = 2 * BUCKETS
+
+
+async def patrol_round(bench, interval=PATROL_INTERVAL):
+    """Runs the patrol for one visit of every row, then stops it; returns the reports it raised."""
+    dut = bench.dut
+    bench.take_reports()
+    await RisingEdge(dut.clk)
+    dut.patrol_interval.value = interval
+    for _ in range(ROWS * interval + 2 * interval):
+        await RisingEdge(dut.clk)
+    dut.patrol_interval.value = 0
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+    return bench.take_reports()
+
+
+def check_read(rsp, entry, loc):
+    """A read of a clean or corrected place: the entry, or valid clear for an empty place."""
+    assert rsp["ecc_error"] == 0, f"read {loc}: {rsp}"
+    if entry is None:
+        assert rsp["valid"] == 0, f"read {loc} should be empty: {rsp}"
+    else:
+        assert rsp["entry"] == pack_entry(entry), f"read {loc}: {rsp} want {entry}"
+
+
+def report_places(reports):
+    return {(loc, uncorrectable) for _, loc, uncorrectable in reports}
+
+
+async def count_pulses(dut, signal, counter, key):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(signal.value):
+            counter[key] += 1
+
+
+@cocotb.test()
+async def test_ecc_sweep(dut):
+    """The init sweep leaves every place a clean empty code word, and a deleted place patrols clean."""
+    bench = Bench(dut, 111)
+    await bench.start()
+    await bench.reset()
+    cycles = await bench.wait_init()
+    dut._log.info("init sweep took %d cycles", cycles)
+    assert BUCKETS - 1 <= cycles <= BUCKETS + 1, f"init sweep took {cycles} cycles"
+    reports = await patrol_round(bench)
+    assert not reports, f"patrol after the sweep reported {reports[:4]}"
+    dut._log.info("patrol round over %d rows after the sweep: no error", ROWS)
+    await bench.check_table()
+    assert not bench.take_reports()
+    dut._log.info("every place reads empty and clean")
+
+    # A delete rewrites its whole place, so no leftover of the entry decodes as an error
+    idents = [bench.new_id() for _ in range(64)]
+    for number, ident in enumerate(idents):
+        await bench.insert(ident, number)
+    for ident in idents:
+        await bench.delete(ident)
+    reports = await patrol_round(bench)
+    assert not reports, f"patrol after deletes reported {reports[:4]}"
+    dut._log.info("patrol round after %d inserts and deletes: no error", len(idents))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ecc_single_errors(dut):
+    """Single flipped data, check and parity bits: exact lookups and host commands, reports, patrol repair."""
+    bench = await setup(dut, 121)
+
+    # Victims with a correctable error are moved clean
+    ident, load, temporary = chain_records(bench, 3, 600, 600)
+    for number, member in enumerate(load):
+        flips = (bench.rng.randrange(85),) if member != temporary else ()
+        await bench.insert(member, number, flips)
+        bench.stable_legs[member] = number
+    del bench.stable_legs[temporary]
+    await bench.delete(temporary)
+    rsp = await bench.insert(ident, 700)
+    bench.stable_legs[ident] = 700
+    dut._log.info("chain over victims with single errors: %d moves", rsp["moves"])
+
+    flip_sets = [(0,), (37,), (63,), (64,), (75,), (76,), (77,), (80,), (83,), (84,), (3, 200), (100,)]
+    flipped = []
+    for number, flips in enumerate(flip_sets):
+        member = bench.new_id()
+        rsp = await bench.insert(member, 100 + number, flips)
+        assert rsp["error"] == 0 and rsp["ecc_error"] == 0
+        bench.stable_legs[member] = 100 + number
+        flipped.append(member)
+    clean = [bench.new_id() for _ in range(60)]
+    for number, member in enumerate(clean):
+        await bench.insert(member, 200 + number)
+        bench.stable_legs[member] = 200 + number
+
+    # A cleared place whose valid bit flips holds a raw ID that must not match
+    decoy = bench.new_id()
+    decoy_loc = next(loc for loc in bench.model.places(decoy) if bench.model.read(loc) is None)
+    await bench.write(decoy_loc, decoy, flips=(76,))
+    gone = bench.new_id()
+    await bench.insert(gone, 55)
+    rsp = await bench.delete(gone, flips=(10,))
+    planted = {(way, bucket, slot) for way in range(2) for bucket in range(BUCKETS) for slot in range(SLOTS)
+               if bench.model.status((way, bucket, slot)) == "corrected"}
+    assert decoy_loc in planted and rsp["loc"] in planted
+    assert not any(bench.model.read((way, bucket, slot)) is BAD
+                   for way in range(2) for bucket in range(BUCKETS) for slot in range(SLOTS))
+    dut._log.info("%d places hold a single error", len(planted))
+
+    pool = flipped + clean + [decoy, gone] + [bench.new_id() for _ in range(20)] + load
+    bench.take_reports()
+    for member in pool:
+        bench.queue.append(make_record(bench.rng, member))
+    for _ in range(1500):
+        bench.queue.append(make_record(bench.rng, bench.rng.choice(pool)))
+    await bench.drain()
+    reports = bench.take_reports()
+    assert all(not uncorrectable for _, _, uncorrectable in reports), "uncorrectable report for a single error"
+    found = {loc for _, loc, _ in reports}
+    assert found <= planted, f"reports at places without an error: {found - planted}"
+    looked = {loc for member in pool for loc in bench.model.places(member)}
+    assert found == planted & looked, f"lookups missed errors at {(planted & looked) - found}"
+    dut._log.info("lookups: %d delivered, %d misses, %d reports at %d places", bench.delivered,
+                  bench.misses_seen, len(reports), len(found))
+
+    for member in flipped:
+        rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=member)
+        assert rsp["error"] == 0 and rsp["ecc_error"] == 0 and rsp["loc"] == bench.model.find(member)
+        assert rsp["leg"] == bench.stable_legs[member], f"search {member:#x}: {rsp}"
+    rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=decoy)
+    assert rsp["error"] == 1, f"search matched a cleared place: {rsp}"
+    for loc in sorted(planted):
+        rsp = await bench.read_loc(loc)
+        check_read(rsp, bench.model.read(loc), loc)
+    assert planted <= {loc for _, loc, _ in bench.take_reports()}
+    dut._log.info("searches and reads return the corrected entries")
+
+    reports = await patrol_round(bench)
+    assert report_places(reports) == {(loc, 0) for loc in planted}, \
+        f"patrol reported {report_places(reports)}, planted {planted}"
+    assert len(reports) == len(planted), "a place was reported twice in one round"
+    for way, bucket, _ in planted:
+        bench.model.repair_row(way, bucket)
+    reports = await patrol_round(bench)
+    assert not reports, f"second patrol round found {reports[:4]}"
+    dut._log.info("patrol found and wrote back %d places, the next round found nothing", len(planted))
+    await bench.check_table()
+    assert not bench.take_reports()
+    for _ in range(300):
+        bench.queue.append(make_record(bench.rng, bench.rng.choice(pool)))
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ecc_double_errors(dut):
+    """Two flipped bits: the place never matches, records beside it go on lost, inserts treat it as held."""
+    bench = await setup(dut, 131)
+    solver = bench.solver
+    bad = bench.new_id()
+    rsp = await bench.insert(bad, 5, flips=(2, 50))
+    bad_loc = rsp["loc"]
+    assert bench.model.read(bad_loc) is BAD
+    home0, home1 = bench.model.homes(bad)
+    neighbour = solver.solve(home0, home1)
+    await bench.insert(neighbour, 6)
+    bench.stable_legs[neighbour] = 6
+    beside = solver.solve(home0, (home1 + 5) % BUCKETS)
+    absent = [bench.new_id() for _ in range(20)]
+    assert bench.model.lookup(bad) is LOST and bench.model.lookup(beside) is LOST
+
+    bench.take_reports()
+    for _ in range(600):
+        member = bench.rng.choice([bad, beside, neighbour] + absent)
+        bench.queue.append(make_record(bench.rng, member))
+    await bench.drain()
+    bench.finish()
+    assert bench.lost_seen > 0
+    reports = bench.take_reports()
+    assert report_places(reports) == {(bad_loc, 1)}, f"reports {report_places(reports)}"
+    dut._log.info("%d records lost beside the bad place, %d misses, %d hits of its neighbour",
+                  bench.lost_seen, bench.misses_seen, bench.delivered - bench.lost_seen)
+
+    rsp = await bench.read_loc(bad_loc)
+    assert rsp["ecc_error"] == 1 and rsp["entry"] == bench.model.stored_data(bad_loc), f"read of bad place: {rsp}"
+    rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=bad)
+    assert rsp["error"] == 1 and rsp["ecc_error"] == 0
+    rsp = await bench.delete(bad)
+    assert rsp["error"] == 1
+    dut._log.info("read returns the stored bits with ECC_ERROR, search and delete never match the bad place")
+
+    # Inserts count the bad place as held
+    crowd = [solver.solve(home0, home1) for _ in range(3)]
+    for number, member in enumerate(crowd):
+        rsp = await bench.insert(member, 10 + number)
+        if not rsp["error"]:
+            bench.stable_legs[member] = 10 + number
+        assert rsp["loc"] != bad_loc or rsp["error"], f"insert took the bad place: {rsp}"
+    dut._log.info("inserts into the bad place's buckets: %s", [bench.model.find(member) for member in crowd])
+
+    # With both slots of the way 0 bucket bad the insert search ends at once
+    blocked0, blocked1 = 900, 901
+    for flips in ((1, 2), (4, 9)):
+        member = solver.solve(blocked0, blocked1)
+        rsp = await bench.insert(member, 1, flips)
+        assert rsp["loc"][0] == 0
+    fillers = [solver.solve(blocked0, blocked1) for _ in range(3)]
+    for number, member in enumerate(fillers[:2]):
+        rsp = await bench.insert(member, 20 + number)
+        assert rsp["loc"][0] == 1
+        bench.stable_legs[member] = 20 + number
+    fails = bench.fails_seen
+    rsp = await bench.insert(fillers[2], 22)
+    assert rsp["error"] == 1 and rsp["moves"] == 0, f"insert past two bad places: {rsp}"
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    assert bench.fails_seen == fails + 1
+    dut._log.info("insert with both way 0 places bad failed after %d moves", rsp["moves"])
+
+    # Symbol writes repair the bad places
+    await bench.write(bad_loc, 0)
+    await bench.write((0, blocked0, 0), pack_entry((fillers[2], 22)))
+    bench.stable_legs[fillers[2]] = 22
+    await bench.write((0, blocked0, 1), 0, flips=(7,))
+    assert bench.model.lookup(bad) is None
+    rsp = await bench.insert(bad, 8)
+    bench.stable_legs[bad] = 8
+    dut._log.info("repaired by symbol writes, %#x re-inserted at %s", bad, rsp["loc"])
+    bench.take_reports()
+    for _ in range(400):
+        member = bench.rng.choice([bad, beside, neighbour, fillers[2]] + crowd + absent)
+        bench.queue.append(make_record(bench.rng, member))
+    await bench.drain()
+    assert report_places(bench.take_reports()) <= {((0, blocked0, 1), 0)}
+    await bench.check_table()
+    bench.finish()
+    dut._log.info("table matches the model, %d lost records in all", bench.lost_seen)
+
+
+@cocotb.test()
+async def test_ecc_patrol_race(dut):
+    """A move into the other slot of a row between the patrol's read and its write-back is kept."""
+    bench = Bench(dut, 141)
+    await bench.start()
+    solver = bench.solver
+    counts = {"dropped": 0, "written": 0}
+    cocotb.start_soon(count_pulses(dut, dut.u_dut.wb_drop, counts, "dropped"))
+    cocotb.start_soon(count_pulses(dut, dut.u_dut.wb_write, counts, "written"))
+    interval = 16
+    bucket_b, bucket_c = 40, 41
+    races = 0
+    for delay in range(interval - 14, interval + 4):
+        await FallingEdge(dut.clk)
+        await bench.reset()
+        await bench.wait_init()
+        bench.stable_legs.clear()
+        # Row 0 of way 0, the patrol's first, ends with a single error in slot 0 and room for a moved entry in slot 1
+        temporary = [solver.solve(0, 501 + number) for number in range(2)]
+        for member in temporary:
+            await bench.insert(member, 2)
+        mover = solver.solve(0, bucket_c)
+        await bench.insert(mover, 3)
+        head = solver.solve(bucket_b, bucket_c)
+        await bench.insert(head, 4)
+        await bench.insert(solver.solve(bucket_b, 503), 5)
+        await bench.insert(solver.solve(bucket_b, bucket_c), 6)
+        for member in temporary:
+            await bench.delete(member)
+        first = solver.solve(0, 500)
+        await bench.insert(first, 1, flips=(20,))
+        assert bench.model.status((0, 0, 0)) == "corrected" and bench.model.read((0, 0, 1)) is None
+        legs = {first: 1, mover: 3, head: 4}
+        newcomer = solver.solve(bucket_b, bucket_c)
+        dropped = counts["dropped"]
+
+        await RisingEdge(dut.clk)
+        dut.patrol_interval.value = interval
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        rsp = await bench.insert(newcomer, 9)
+        assert rsp["moves"] == 2 and bench.model.find(mover) == (0, 0, 1), f"move into row 0: {rsp}"
+        for _ in range(2 * interval):
+            await RisingEdge(dut.clk)
+        dut.patrol_interval.value = 0
+        legs[newcomer] = 9
+        for member, leg in legs.items():
+            rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=member)
+            assert rsp["error"] == 0 and rsp["leg"] == leg and rsp["loc"] == bench.model.find(member), \
+                f"delay {delay}: {member:#x} {rsp}"
+        rsp = await bench.read_loc((0, 0, 1))
+        assert rsp["valid"] == 1 and rsp["id"] == mover, f"delay {delay}: moved entry lost: {rsp}"
+        raced = counts["dropped"] - dropped
+        races += raced
+        dut._log.info("insert %d cycles after the patrol start: %d write-backs dropped", delay, raced)
+        for member in legs:
+            bench.queue.append(make_record(bench.rng, member))
+            bench.stable_legs[member] = legs[member]
+        await bench.drain()
+    assert races > 0, "no trial put the move between the patrol's read and its write-back"
+    dut._log.info("%d dropped write-backs, %d written, every moved entry kept", races, counts["written"])
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ecc_patrol_forced(dut):
+    """Under a record every cycle the patrol takes forced slots, one in 65, and still repairs its rows."""
+    bench = await setup(dut, 151)
+    solver = bench.solver
+    planted = []
+    for bucket in range(3):
+        member = solver.solve(bucket, 700 + bucket)
+        rsp = await bench.insert(member, 40 + bucket, flips=(bench.rng.randrange(85),))
+        planted.append(rsp["loc"])
+    residents = [bench.new_id() for _ in range(200)]
+    residents = [member for member in residents if min(bench.model.homes(member)[0], 3) == 3]
+    for number, member in enumerate(residents):
+        await bench.insert(member, number)
+    absent = [member for member in (bench.new_id() for _ in range(40)) if bench.model.homes(member)[0] > 3]
+    bench.take_reports()
+
+    start_cycle = bench.cycle
+    start_offered = bench.offered_cycles
+    start_accepted = bench.accepted
+    stop = {"done": False}
+    feeder = cocotb.start_soon(keep_offering(bench, [(4, residents), (1, absent)], stop))
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    dut.patrol_interval.value = 1
+    for _ in range(40 * (FORCE_WAIT + 1)):
+        await RisingEdge(dut.clk)
+    dut.patrol_interval.value = 0
+    stop["done"] = True
+    await feeder
+    cycles = bench.cycle - start_cycle
+    offered = bench.offered_cycles - start_offered
+    accepted = bench.accepted - start_accepted
+    forced = bench.check_forced_slots(start_cycle)
+    dut._log.info("%d cycles: %d offered, %d accepted, %d refused for forced patrol reads",
+                  cycles, offered, accepted, forced)
+    assert accepted + forced == offered, "a record was refused outside a forced slot"
+    assert forced >= 35, f"only {forced} forced patrol slots"
+    await bench.drain()
+    reports = bench.take_reports()
+    assert report_places(reports) == {(loc, 0) for loc in planted}, f"patrol reported {report_places(reports)}"
+    for loc in planted:
+        bench.model.repair_row(loc[0], loc[1])
+        rsp = await bench.read_loc(loc)
+        check_read(rsp, bench.model.read(loc), loc)
+    assert not bench.take_reports(), "a patrolled place still held its error"
+    dut._log.info("patrol repaired %d places in its forced slots", len(planted))
     bench.finish()
