@@ -11,11 +11,18 @@ module sng_leg_issue
     input logic                    enable,
     input slot_state_e [SLOTS-1:0] slot_state,
 
+    // Operation held in the read stage for its corrected words, and cycles without an issue slot
+    input logic dirty,
+    input logic stall,
+
     // Records
     input  logic     rec_valid,
     input  leg_rec_t rec,
     output logic     rec_ready,
     output logic     rec_bad_leg,
+    output logic     rec_lost,
+    input  logic     gap_room,
+    input  logic     lost_room,
 
     // Buffer state seen by a record
     input logic [    SLOT_W-1:0] issue_slot,
@@ -54,7 +61,8 @@ module sng_leg_issue
     input stage_op_t                  write_op,
 
     output logic        issue_valid,
-    output read_stage_t issue
+    output read_stage_t issue,
+    output stage_op_t   replay_op
 );
 
   localparam int unsigned SCAN_PERIOD = 16;
@@ -94,6 +102,10 @@ module sng_leg_issue
   logic [     STARVE_W-1:0] host_wait_q;
   logic [     STARVE_W-1:0] read_wait_q;
   logic [              1:0] spec_in_flight;
+  logic                     live;
+  logic                     replay_q;
+  read_stage_t              last_issue_q;
+  read_stage_t              granted;
 
   // Hand out one scan ticket every 16 cycles, keeping at most two
   assign scan_ticket = scan_timer_q == '1 && scan_tickets_q != 2'd2;
@@ -108,9 +120,11 @@ module sng_leg_issue
     end
   end
 
-  // Classify the record at the head of the input
+  // Classify the record at the head of the input. A record that the lookup lost needs room for its gap
+  // request, and so does every record that may still find an uncorrectable word.
   assign rec_killed  = rec.order.spec && slot_state[rec.order.slot] == SLOT_KILL;
-  assign rec_bad_leg = rec.leg >= LEG_W'(LEGS);
+  assign rec_lost    = rec.lost;
+  assign rec_bad_leg = !rec.lost && rec.leg >= LEG_W'(LEGS);
 
   // Hold a record behind an older operation on its leg that it cannot follow
   function automatic logic blocks_record(input stage_op_t stage, input logic [LEG_W-1:0] rec_leg,
@@ -150,14 +164,15 @@ module sng_leg_issue
 
   // Candidates for the one issue slot of this cycle. A record of a killed slot changes nothing, so it
   // skips the stall checks and only waits for a slot to count its drop. A scrub read forms no walk and
-  // needs no walk queue credit.
-  assign cand_rec  = enable && rec_valid && !rec_bad_leg && credit_ok &&
+  // needs no walk queue credit. Nothing is granted while a held operation repeats.
+  assign live      = enable && !stall;
+  assign cand_rec  = live && rec_valid && !rec_lost && !rec_bad_leg && credit_ok && gap_room &&
       (rec_killed || (!rec_conflict && !rec_blocked && !rec_full));
-  assign cand_res = enable && resolve_valid && credit_ok && !res_conflict;
-  assign cand_host = enable && host_valid && credit_ok && !host_wait_conflict;
-  assign cand_read = enable && read_valid;
-  assign scan_skip = enable && scan_tickets_q != '0 && scan_hit;
-  assign cand_scan = enable && scan_tickets_q != '0 && !scan_hit && credit_ok && !scan_conflict;
+  assign cand_res = live && resolve_valid && credit_ok && !res_conflict;
+  assign cand_host = live && host_valid && credit_ok && !host_wait_conflict;
+  assign cand_read = live && read_valid;
+  assign scan_skip = live && scan_tickets_q != '0 && scan_hit;
+  assign cand_scan = live && scan_tickets_q != '0 && !scan_hit && credit_ok && !scan_conflict;
 
   // Grant in priority order, lifting a waiting requester after 15 cycles
   always_comb begin
@@ -185,7 +200,7 @@ module sng_leg_issue
     end
   end
 
-  assign issue_valid   = grant_rec || grant_res || grant_host || grant_read || grant_scan;
+  assign issue_valid   = grant_rec || grant_res || grant_host || grant_read || grant_scan || replay_q;
   assign scan_advance  = grant_scan || scan_skip;
   assign revisit_valid = scan_skip && sweep_active;
 
@@ -208,44 +223,70 @@ module sng_leg_issue
   end
 
   // Accept the input side
-  assign rec_ready  = enable && (grant_rec || (rec_valid && rec_bad_leg));
+  assign rec_ready  = live && (grant_rec || (rec_valid && (rec_bad_leg || (rec_lost && lost_room))));
   assign host_ready = grant_host;
   assign read_ready = grant_read;
   assign cfg_write  = grant_host && host_is_cfg && !host_error && host_req.op == HOST_WRITE;
 
-  // Select the issued operation
+  // Select the granted operation
   always_comb begin
-    issue.op    = OP_SCAN;
-    issue.leg   = scan_leg;
-    issue.touch = 1'b1;
+    granted.op    = OP_SCAN;
+    granted.leg   = scan_leg;
+    granted.touch = 1'b1;
     if (grant_res) begin
-      issue.op  = resolve_kill ? OP_UNDO : OP_COMMIT;
-      issue.leg = resolve_leg;
+      granted.op  = resolve_kill ? OP_UNDO : OP_COMMIT;
+      granted.leg = resolve_leg;
     end else if (grant_rec) begin
-      issue.op    = OP_RECORD;
-      issue.leg   = rec.leg;
-      issue.touch = !rec_killed;
+      granted.op    = OP_RECORD;
+      granted.leg   = rec.leg;
+      granted.touch = !rec_killed;
     end else if (grant_host) begin
-      issue.op    = OP_HOST;
-      issue.leg   = host_leg;
-      issue.touch = host_state_write;
+      granted.op    = OP_HOST;
+      granted.leg   = host_leg;
+      granted.touch = host_state_write;
     end else if (grant_read) begin
-      issue.op    = OP_READ;
-      issue.leg   = read_bad_leg ? '0 : read_leg;
-      issue.touch = 1'b0;
+      granted.op    = OP_READ;
+      granted.leg   = read_bad_leg ? '0 : read_leg;
+      granted.touch = 1'b0;
     end
-    issue.killed     = grant_rec && rec_killed;
-    issue.body       = rec.body;
-    issue.venue      = rec.venue_onehot;
-    issue.stamp      = rec.gap_epoch;
-    issue.order      = rec.order;
-    issue.entry      = resolve_index;
-    issue.host_error = host_error;
-    issue.host_cfg   = host_is_cfg;
-    issue.host_write = host_req.op == HOST_WRITE;
-    issue.host_all   = host_req.wdata[HOST_WRITE_ALL_BIT];
-    issue.host_data  = host_req.wdata[LEG_WORD_W-1:0];
-    issue.read_bad   = read_bad_leg;
+    granted.killed     = grant_rec && rec_killed;
+    granted.body       = rec.body;
+    granted.venue      = rec.venue_onehot;
+    granted.stamp      = rec.gap_epoch;
+    granted.order      = rec.order;
+    granted.entry      = resolve_index;
+    granted.host_error = host_error;
+    granted.host_cfg   = host_is_cfg;
+    granted.host_write = host_req.op == HOST_WRITE;
+    granted.host_all   = host_req.wdata[HOST_WRITE_ALL_BIT];
+    granted.host_data  = host_req.wdata[LEG_WORD_W-1:0];
+    granted.host_flip  = host_req.flip;
+    granted.read_bad   = read_bad_leg;
+  end
+
+  // Repeat the operation granted beside a held one, reading its words again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_q <= 1'b0;
+    end else begin
+      replay_q <= dirty && issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      last_issue_q <= issue;
+    end
+  end
+
+  assign issue = replay_q ? last_issue_q : granted;
+
+  always_comb begin
+    replay_op.valid = replay_q;
+    replay_op.op    = last_issue_q.op;
+    replay_op.leg   = last_issue_q.leg;
+    replay_op.touch = last_issue_q.touch;
+    replay_op.order = last_issue_q.order;
   end
 
 endmodule

@@ -12,9 +12,22 @@ module sng_leg_pipe
     input logic        issue_valid,
     input read_stage_t issue,
 
-    // Memory words of the issued leg
-    input leg_word_t ram_word,
-    input leg_cfg_t  leg_cfg,
+    // Stored code words of the issued leg
+    input logic [LEG_WORD_CODE_W-1:0] ram_code,
+    input logic [ LEG_CFG_CODE_W-1:0] cfg_code,
+
+    // Configuration writes at issue, and the word that the read stage uses
+    input  logic             cfg_write,
+    input  logic [LEG_W-1:0] cfg_write_leg,
+    output leg_cfg_t         leg_cfg,
+
+    // Errors found in the read stage
+    output logic dirty,
+    output logic hold,
+    output logic state_error,
+    output logic state_bad,
+    output logic cfg_error,
+    output logic cfg_bad,
 
     // Speculation buffer, looked up and read in the read stage
     input  logic                         stage_hit,
@@ -69,31 +82,153 @@ module sng_leg_pipe
   leg_view_t                        view;
   logic                             unused;
 
+  // Decoded words and the held operation
+  leg_word_t                        ram_word;
+  leg_word_t                        ram_fixed;
+  leg_cfg_t                         cfg_raw;
+  logic          [LEG_WORD_CODE_W-1:0] state_code_fixed;
+  logic          [ LEG_CFG_CODE_W-1:0] cfg_code_fixed;
+  leg_cfg_t                         cfg_fixed;
+  logic                             state_corrected;
+  logic                             state_uncorrectable;
+  logic                             cfg_corrected;
+  logic                             cfg_uncorrectable;
+  logic                             state_used;
+  logic                             cfg_used;
+  logic                             state_from_ram;
+  logic                             state_dirty;
+  logic                             cfg_dirty;
+  leg_word_t                        committed_fixed;
+  logic                             cfg_clash;
+  logic                             ecc_drop;
+  logic                             scan_skip;
+  logic                             state_fix;
+  logic                             cfg_fix;
+  logic                             host_refused;
+  filter_e                          verdict_out;
+  leg_word_t                        next_out;
+  logic                             hold_q;
+  leg_word_t                        held_word_q;
+  leg_cfg_t                         held_cfg_q;
+  logic                             held_state_error_q;
+  logic                             held_state_bad_q;
+  logic                             held_cfg_error_q;
+  logic                             held_cfg_bad_q;
+  logic                             held_clash_q;
+
   // Last memory write, for the read that raced it
   logic                             last_valid_q;
   logic          [       LEG_W-1:0] last_leg_q;
   leg_word_t                        last_word_q;
 
-  assign unused      = ^host_given;
+  assign unused      = ^{host_given, state_code_fixed, cfg_code_fixed};
   assign read_valid  = s1_valid_q;
   assign read_stage  = s1_q;
   assign write_valid = s2_valid_q;
   assign write_stage = s2_q;
 
-  // Advance into the read stage
+  // Advance into the read stage unless the operation there waits for its corrected words
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
-    end else begin
+    end else if (!dirty) begin
       s1_valid_q <= issue_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid) begin
+    if (issue_valid && !dirty) begin
       s1_q <= issue;
     end
   end
+
+  // Decode both words beside the raw ones
+  sng_secded_dec #(
+      .DATA_W(LEG_STATE_DATA_W)
+  ) u_state_dec (
+      .code         (ram_code),
+      .data         (ram_fixed),
+      .code_fixed   (state_code_fixed),
+      .corrected    (state_corrected),
+      .uncorrectable(state_uncorrectable)
+  );
+
+  sng_secded_dec #(
+      .DATA_W(LEG_CFG_DATA_W)
+  ) u_cfg_dec (
+      .code         (cfg_code),
+      .data         (cfg_fixed),
+      .code_fixed   (cfg_code_fixed),
+      .corrected    (cfg_corrected),
+      .uncorrectable(cfg_uncorrectable)
+  );
+
+  assign cfg_raw  = cfg_code[LEG_CFG_DATA_W-1:0];
+  assign ram_word = hold_q ? held_word_q : ram_code[LEG_STATE_DATA_W-1:0];
+  assign leg_cfg  = hold_q ? held_cfg_q : cfg_raw;
+
+  // Find the words that the operation needs from memory
+  always_comb begin
+    state_used = 1'b0;
+    cfg_used   = 1'b0;
+    case (s1_q.op)
+      OP_RECORD: begin
+        state_used = !rec_hit;
+        cfg_used   = 1'b1;
+      end
+      OP_SCAN, OP_UNDO: begin
+        state_used = 1'b1;
+        cfg_used   = 1'b1;
+      end
+      OP_COMMIT: begin
+        cfg_used = 1'b1;
+      end
+      OP_HOST: begin
+        state_used = !s1_q.host_error && !s1_q.host_cfg && !(s1_q.host_write && s1_q.host_all);
+        cfg_used   = !s1_q.host_error && s1_q.host_cfg && !s1_q.host_write;
+      end
+      default: begin
+        state_used = !s1_q.read_bad && !forward_entry && !view_entry;
+      end
+    endcase
+  end
+
+  // Hold the operation one cycle when a word it needs is not a clean code word. The raw word is used
+  // meanwhile, so a clean read costs no cycle. Issue repeats the operation it sent behind this one.
+  assign state_from_ram = !forward_mem && !last_hit;
+  assign state_dirty    = state_used && state_from_ram && (state_corrected || state_uncorrectable);
+  assign cfg_dirty      = cfg_used && (cfg_corrected || cfg_uncorrectable);
+  assign dirty          = s1_valid_q && !hold_q && (state_dirty || cfg_dirty);
+  assign hold           = hold_q;
+
+  assign committed_fixed = forward_mem ? s2_q.next : (last_hit ? last_word_q : ram_fixed);
+  assign cfg_clash       = cfg_write && cfg_write_leg == s1_q.leg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= dirty;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dirty) begin
+      held_word_q        <= committed_fixed;
+      held_cfg_q         <= cfg_fixed;
+      held_state_error_q <= state_used && state_from_ram && state_corrected;
+      held_state_bad_q   <= state_used && state_from_ram && state_uncorrectable;
+      held_cfg_error_q   <= cfg_used && cfg_corrected;
+      held_cfg_bad_q     <= cfg_used && cfg_uncorrectable;
+      held_clash_q       <= cfg_clash;
+    end
+  end
+
+  // Report what the held operation found
+  assign state_error = hold_q && held_state_error_q;
+  assign state_bad   = hold_q && held_state_bad_q;
+  assign cfg_error   = hold_q && held_cfg_error_q;
+  assign cfg_bad     = hold_q && held_cfg_bad_q;
 
   // Pick the newest copy of the leg. The memory returns old data for a read that meets a write, so an
   // operation that follows another on its leg takes the word from the write stage or the last write.
@@ -175,35 +310,45 @@ module sng_leg_pipe
     end
   end
 
-  // Decide what the operation writes and walks
+  // Decide what the operation writes and walks. An operation never uses an uncorrectable word: a
+  // record is dropped, the scanner skips the leg, a commit writes its entry as buffered and an undo
+  // leaves memory as it is. A scan writes a corrected word back.
   assign spec_effective = s1_q.order.spec && slot_state[s1_q.order.slot] != SLOT_COMMIT;
+  assign ecc_drop       = s1_q.op == OP_RECORD && (state_bad || cfg_bad);
+  assign scan_skip      = s1_q.op == OP_SCAN && (state_bad || cfg_bad);
+  assign state_fix      = s1_q.op == OP_SCAN && !scan_skip && state_error;
+  assign cfg_fix        = s1_q.op == OP_SCAN && !scan_skip && cfg_error && !held_clash_q;
+  assign host_refused   = !s1_q.host_cfg && s1_q.host_write && (stage_hit || state_bad);
+  assign verdict_out    = ecc_drop ? FILTER_ECC : verdict;
+  assign next_out       = (s1_q.op == OP_COMMIT && cfg_bad) ? base : next;
 
   always_comb begin
     s1_mem_write   = 1'b0;
     s1_entry_write = 1'b0;
-    s1_walk        = change != FRESH_SAME;
+    s1_walk        = change != FRESH_SAME && !cfg_bad;
     s1_kind        = WALK_STATUS;
     case (s1_q.op)
       OP_RECORD: begin
-        s1_entry_write = !drop && (rec_hit || spec_effective);
-        s1_mem_write   = !drop && !s1_entry_write;
-        s1_walk        = !drop && (d_bid != '0 || d_ask != '0 || change != FRESH_SAME);
+        s1_entry_write = !drop && !ecc_drop && (rec_hit || spec_effective);
+        s1_mem_write   = !drop && !ecc_drop && !s1_entry_write;
+        s1_walk        = !drop && !ecc_drop && (d_bid != '0 || d_ask != '0 || change != FRESH_SAME);
         s1_kind        = WALK_TICK;
       end
       OP_SCAN: begin
-        s1_mem_write = next.stale != committed.stale ||
-            next.counted_fresh != committed.counted_fresh;
+        s1_mem_write = !scan_skip && (state_fix || next.stale != committed.stale ||
+            next.counted_fresh != committed.counted_fresh);
+        s1_walk      = !scan_skip && change != FRESH_SAME;
       end
       OP_COMMIT: begin
         s1_mem_write = 1'b1;
       end
       OP_UNDO: begin
-        s1_mem_write = 1'b1;
-        s1_walk      = entry_walked || change != FRESH_SAME;
+        s1_mem_write = !state_bad && !cfg_bad;
+        s1_walk      = !state_bad && !cfg_bad && (entry_walked || change != FRESH_SAME);
         s1_kind      = entry_walked ? WALK_UNDO : WALK_STATUS;
       end
       OP_HOST: begin
-        s1_mem_write = !s1_q.host_error && !s1_q.host_cfg && s1_q.host_write && !stage_hit;
+        s1_mem_write = !s1_q.host_error && !s1_q.host_cfg && s1_q.host_write && !host_refused;
         s1_walk      = 1'b0;
       end
       default: begin
@@ -218,7 +363,9 @@ module sng_leg_pipe
 
   always_comb begin
     view = '0;
-    if (!s1_q.read_bad) begin
+    if (state_bad) begin
+      view.ecc_bad = 1'b1;
+    end else if (!s1_q.read_bad) begin
       if (forward_entry) begin
         view.bid           = s2_q.next.bid;
         view.ask           = s2_q.next.ask;
@@ -244,7 +391,7 @@ module sng_leg_pipe
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q && !dirty;
     end
   end
 
@@ -253,7 +400,7 @@ module sng_leg_pipe
       s2_q.op          <= s1_q.op;
       s2_q.leg         <= s1_q.leg;
       s2_q.touch       <= s1_q.touch;
-      s2_q.next        <= (s1_q.op == OP_HOST) ? host_word : next;
+      s2_q.next        <= (s1_q.op == OP_HOST) ? host_word : next_out;
       s2_q.mem_write   <= s1_mem_write;
       s2_q.entry_write <= s1_entry_write;
       s2_q.alloc       <= s1_entry_write && !rec_hit;
@@ -267,9 +414,11 @@ module sng_leg_pipe
       s2_q.order       <= s1_q.order;
       s2_q.entry_slot  <= entry_slot;
       s2_q.entry_tag   <= entry_tag;
-      s2_q.verdict     <= verdict;
+      s2_q.verdict     <= verdict_out;
       s2_q.went_stale  <= went_stale;
-      s2_q.error       <= s1_q.host_error || (!s1_q.host_cfg && s1_q.host_write && stage_hit);
+      s2_q.error       <= s1_q.host_error || host_refused;
+      s2_q.ecc_error   <= state_bad || cfg_bad;
+      s2_q.flip        <= (s1_q.op == OP_HOST) ? s1_q.host_flip : '0;
       s2_q.rdata       <= '0;
       if (s1_q.host_write || s1_q.host_error) begin
         s2_q.rdata <= '0;
@@ -279,8 +428,14 @@ module sng_leg_pipe
         s2_q.rdata[LEG_WORD_W-1:0]     <= committed;
         s2_q.rdata[HOST_IN_BUFFER_BIT] <= stage_hit;
       end
-      s2_q.read_bad <= s1_q.read_bad;
-      s2_q.view     <= view;
+      s2_q.read_bad    <= s1_q.read_bad;
+      s2_q.view        <= view;
+      s2_q.ecc_drop    <= ecc_drop;
+      s2_q.gap.venue   <= s1_q.venue[1];
+      s2_q.gap.channel <= s1_q.body.channel[CHAN_W-1:0];
+      s2_q.gap.lane    <= s1_q.order.tag[TAG_W-1-:LANE_W];
+      s2_q.cfg_fix     <= cfg_fix;
+      s2_q.cfg         <= leg_cfg;
     end
   end
 

@@ -22,6 +22,13 @@ module sng_leg_state
     output logic                                      init_done
 );
 
+  // Gap requests queued, and cycles the inhibit is held after one is taken
+  localparam int unsigned GAP_DEPTH = 4;
+  localparam int unsigned GAP_PTR_W = $clog2(GAP_DEPTH);
+  localparam int unsigned GAP_CNT_W = $clog2(GAP_DEPTH + 1);
+  localparam int unsigned GAP_TAIL = 4;
+  localparam int unsigned GAP_TAIL_W = $clog2(GAP_TAIL + 1);
+
   leg_rec_t                          rec;
   gap_note_t                         note;
   host_req_t                         host_req;
@@ -33,16 +40,46 @@ module sng_leg_state
   // Memories
   logic                              state_rd_en;
   logic         [         LEG_W-1:0] state_rd_addr;
-  logic         [    LEG_WORD_W-1:0] state_rd_data;
+  logic         [LEG_WORD_CODE_W-1:0] state_rd_data;
   logic                              state_wr_en;
   logic         [         LEG_W-1:0] state_wr_addr;
-  logic         [    LEG_WORD_W-1:0] state_wr_data;
+  logic         [LEG_WORD_CODE_W-1:0] state_wr_data;
+  logic         [LEG_WORD_CODE_W-1:0] state_code;
   logic                              cfg_en;
   logic                              cfg_we;
   logic         [         LEG_W-1:0] cfg_addr;
-  logic         [     LEG_CFG_W-1:0] cfg_wr_data;
-  logic         [     LEG_CFG_W-1:0] cfg_rd_data;
+  logic         [     LEG_CFG_W-1:0] cfg_data;
+  logic         [ LEG_CFG_CODE_W-1:0] cfg_code;
+  logic         [ LEG_CFG_CODE_W-1:0] cfg_wr_data;
+  logic         [ LEG_CFG_CODE_W-1:0] cfg_rd_data;
+  logic         [ LEG_CFG_CODE_W-1:0] cfg_flip;
+  logic         [              255:0] host_flip_mask;
+  logic         [              255:0] state_flip_mask;
+  logic                              cfg_fix_write;
   leg_cfg_t                          leg_cfg;
+
+  // Errors and lost records
+  logic                              dirty;
+  logic                              hold;
+  logic                              state_error;
+  logic                              state_bad;
+  logic                              cfg_error;
+  logic                              cfg_bad;
+  logic                              rec_lost;
+  logic                              lost_taken;
+  logic                              gap_room;
+  logic                              lost_room;
+  logic         [    GAP_CNT_W-1:0] records_in_flight;
+  logic                              gap_push;
+  ecc_gap_t                          gap_push_data;
+  ecc_gap_t                          gap_queue_q    [GAP_DEPTH];
+  logic         [    GAP_PTR_W-1:0] gap_rd_q;
+  logic         [    GAP_PTR_W-1:0] gap_wr_q;
+  logic         [    GAP_CNT_W-1:0] gap_count_q;
+  logic                              gap_pop;
+  logic         [  GAP_TAIL_W-1:0] gap_tail_q;
+  logic                              ecc_inhibit;
+  stage_op_t                         replay_op;
 
   // Speculation buffer
   logic                              issue_hit;
@@ -106,11 +143,12 @@ module sng_leg_state
   logic         [EV_SLICE_COUNT-1:0] events_d;
   logic                              unused;
 
+
   assign rec       = rec_in.data;
   assign note      = gap_in.data;
   assign host_req  = host.req;
   assign init_done = init_q;
-  assign unused    = ^{cfg, s1};
+  assign unused    = ^{cfg, s1, leg_cfg, host_flip_mask, state_flip_mask, replay_op};
 
   // Sweep the memories after reset
   always_ff @(posedge clk) begin
@@ -127,7 +165,7 @@ module sng_leg_state
 
   sng_ram_1r1w #(
       .DEPTH(LEGS),
-      .WIDTH(LEG_WORD_W)
+      .WIDTH(LEG_WORD_CODE_W)
   ) u_state (
       .clk    (clk),
       .rd_en  (state_rd_en),
@@ -140,7 +178,7 @@ module sng_leg_state
 
   sng_ram_1rw #(
       .DEPTH(LEGS),
-      .WIDTH(LEG_CFG_W)
+      .WIDTH(LEG_CFG_CODE_W)
   ) u_config (
       .clk    (clk),
       .en     (cfg_en),
@@ -149,8 +187,6 @@ module sng_leg_state
       .wr_data(cfg_wr_data),
       .rd_data(cfg_rd_data)
   );
-
-  assign leg_cfg = cfg_rd_data;
 
   sng_spec_buffer u_buffer (
       .clk               (clk),
@@ -236,10 +272,15 @@ module sng_leg_state
       .rst_n        (rst_n),
       .enable       (init_q),
       .slot_state   (ctl.slot_state),
+      .dirty        (dirty),
+      .stall        (hold || cfg_fix_write),
       .rec_valid    (rec_in.valid),
       .rec          (rec),
       .rec_ready    (rec_in.ready),
       .rec_bad_leg  (rec_bad_leg),
+      .rec_lost     (rec_lost),
+      .gap_room     (gap_room),
+      .lost_room    (lost_room),
       .issue_slot   (issue_slot),
       .issue_hit    (issue_hit),
       .issue_open   (issue_open),
@@ -265,20 +306,43 @@ module sng_leg_state
       .read_op      (read_op),
       .write_op     (write_op),
       .issue_valid  (issue_valid),
-      .issue        (issue)
+      .issue        (issue),
+      .replay_op    (replay_op)
+  );
+
+  // Encode every word written. A scanner write-back of the configuration takes the port in a cycle
+  // without an issue, and an armed host write flips the chosen bits of its code word.
+  assign cfg_fix_write = s2_valid && s2.cfg_fix;
+  assign cfg_data      = cfg_fix_write ? s2.cfg : host_req.wdata[LEG_CFG_W-1:0];
+  assign host_flip_mask  = flip_mask(host_req.flip);
+  assign state_flip_mask = flip_mask(s2.flip);
+  assign cfg_flip        = cfg_write ? host_flip_mask[LEG_CFG_CODE_W-1:0] : '0;
+
+  sng_secded_enc #(
+      .DATA_W(LEG_STATE_DATA_W)
+  ) u_state_enc (
+      .data(s2.next),
+      .code(state_code)
+  );
+
+  sng_secded_enc #(
+      .DATA_W(LEG_CFG_DATA_W)
+  ) u_cfg_enc (
+      .data(cfg_data),
+      .code(cfg_code)
   );
 
   // Read both memories at issue, sweep them after reset
   always_comb begin
     state_rd_en   = issue_valid;
     state_rd_addr = issue.leg;
-    cfg_en        = issue_valid;
-    cfg_we        = cfg_write;
-    cfg_addr      = issue.leg;
-    cfg_wr_data   = host_req.wdata[LEG_CFG_W-1:0];
+    cfg_en        = issue_valid || cfg_fix_write;
+    cfg_we        = cfg_write || cfg_fix_write;
+    cfg_addr      = cfg_fix_write ? s2.leg : issue.leg;
+    cfg_wr_data   = cfg_code ^ cfg_flip;
     state_wr_en   = s2_valid && s2.mem_write;
     state_wr_addr = s2.leg;
-    state_wr_data = s2.next;
+    state_wr_data = state_code ^ state_flip_mask[LEG_WORD_CODE_W-1:0];
     if (!init_q) begin
       state_rd_en   = 1'b0;
       state_wr_en   = 1'b1;
@@ -297,8 +361,17 @@ module sng_leg_state
       .slot_state   (ctl.slot_state),
       .issue_valid  (issue_valid),
       .issue        (issue),
-      .ram_word     (state_rd_data),
+      .ram_code     (state_rd_data),
+      .cfg_code     (cfg_rd_data),
+      .cfg_write    (cfg_write),
+      .cfg_write_leg(issue.leg),
       .leg_cfg      (leg_cfg),
+      .dirty        (dirty),
+      .hold         (hold),
+      .state_error  (state_error),
+      .state_bad    (state_bad),
+      .cfg_error    (cfg_error),
+      .cfg_bad      (cfg_bad),
       .stage_hit    (stage_hit),
       .stage_pending(stage_pending),
       .stage_index  (stage_index),
@@ -362,6 +435,9 @@ module sng_leg_state
   // Report work held per epoch
   always_comb begin
     drain.busy = entry_busy | queue_busy;
+    if (replay_op.valid && replay_op.op == OP_RECORD) begin
+      drain.busy[replay_op.order.epoch] = 1'b1;
+    end
     if (s1_valid && s1.op == OP_RECORD) begin
       drain.busy[s1.order.epoch] = 1'b1;
     end
@@ -370,20 +446,29 @@ module sng_leg_state
     end
   end
 
-  // Hold triggers while a loss of freshness travels
-  assign drain.inhibit_valid = push && s2.change == FRESH_LOSS;
-  assign drain.inhibit_epoch = push_epoch;
+  // Hold triggers while a loss of freshness travels, while a lost record's gap request waits and until
+  // the tracker's own gap inhibit is in force, and wherever a word is uncorrectable. The current epoch
+  // is the newest, so it also covers a walk's epoch in the same cycle.
+  assign ecc_inhibit = state_bad || cfg_bad || lost_taken || gap_push || gap_count_q != '0 ||
+      gap_tail_q != '0;
+  assign drain.inhibit_valid = (push && s2.change == FRESH_LOSS) || ecc_inhibit;
+  assign drain.inhibit_epoch = ecc_inhibit ? ctl.epoch : push_epoch;
 
   // Finish a sweep once no scan, commit or undo is in flight and every skipped leg was revisited
   assign sweep_settled = !revisit_any &&
+      !(replay_op.valid && (replay_op.op == OP_SCAN || replay_op.op == OP_COMMIT ||
+        replay_op.op == OP_UNDO)) &&
       !(s1_valid && (s1.op == OP_SCAN || s1.op == OP_COMMIT || s1.op == OP_UNDO)) &&
       !(s2_valid && (s2.op == OP_SCAN || s2.op == OP_COMMIT || s2.op == OP_UNDO));
 
   // Count events
   always_comb begin
     events_d = '0;
-    if (init_q && rec_in.valid && rec_bad_leg) begin
+    if (rec_in.valid && rec_in.ready && rec_bad_leg) begin
       events_d[EV_SLICE_CHANNEL] = 1'b1;
+    end
+    if (lost_taken) begin
+      events_d[EV_SLICE_ECC_DROP] = 1'b1;
     end
     if (s2_valid && s2.op == OP_RECORD) begin
       case (s2.verdict)
@@ -394,6 +479,7 @@ module sng_leg_state
         FILTER_ZERO:    events_d[EV_SLICE_ZERO] = 1'b1;
         FILTER_CROSSED: events_d[EV_SLICE_CROSSED] = 1'b1;
         FILTER_BAND:    events_d[EV_SLICE_BAND] = 1'b1;
+        FILTER_ECC:     events_d[EV_SLICE_ECC_DROP] = 1'b1;
         default: begin
         end
       endcase
@@ -421,17 +507,76 @@ module sng_leg_state
 
   always_ff @(posedge clk) begin
     if (s2_valid && s2.op == OP_HOST) begin
-      host.rsp.error <= s2.error;
-      host.rsp.rdata <= s2.rdata;
+      host.rsp.error     <= s2.error;
+      host.rsp.ecc_error <= s2.ecc_error;
+      host.rsp.rdata     <= s2.rdata;
     end
     if (s2_valid && s2.op == OP_READ) begin
       scrub.rsp <= s2.view;
     end
   end
 
-  // ECC reports and gap requests (not built yet)
-  assign ecc.report = '0;
-  assign ecc_gap.valid = 1'b0;
-  assign ecc_gap.data = '0;
+  // Report the errors of the held operation
+  always_comb begin
+    ecc.report                  = '0;
+    ecc.report[0].valid         = state_error || state_bad;
+    ecc.report[0].uncorrectable = state_bad;
+    ecc.report[0].mem           = ECC_MEM_LEG_STATE;
+    ecc.report[0].addr          = ECC_ADDR_W'(s1.leg);
+    ecc.report[1].valid         = cfg_error || cfg_bad;
+    ecc.report[1].uncorrectable = cfg_bad;
+    ecc.report[1].mem           = ECC_MEM_LEG_CONFIG;
+    ecc.report[1].addr          = ECC_ADDR_W'(s1.leg);
+  end
+
+  // Queue a gap request for every lost record. Records issue only while the queue has room for all
+  // records in the pipeline, and a lost record at the input waits for a cycle without a dropped one.
+  assign records_in_flight = GAP_CNT_W'(s1_valid && s1.op == OP_RECORD) +
+      GAP_CNT_W'(s2_valid && s2.op == OP_RECORD);
+  assign gap_room  = 32'(gap_count_q) + 32'(records_in_flight) < GAP_DEPTH;
+  assign lost_room = gap_room && !(s2_valid && s2.ecc_drop);
+  assign lost_taken = rec_in.valid && rec_in.ready && rec_lost;
+
+  always_comb begin
+    gap_push      = lost_taken || (s2_valid && s2.ecc_drop);
+    gap_push_data = s2.gap;
+    if (lost_taken) begin
+      gap_push_data.venue   = rec.venue_onehot[1];
+      gap_push_data.channel = rec.body.channel[CHAN_W-1:0];
+      gap_push_data.lane    = rec.order.tag[TAG_W-1-:LANE_W];
+    end
+  end
+
+  assign ecc_gap.valid = gap_count_q != '0;
+  assign ecc_gap.data  = gap_queue_q[gap_rd_q];
+  assign gap_pop       = ecc_gap.valid && ecc_gap.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_rd_q    <= '0;
+      gap_wr_q    <= '0;
+      gap_count_q <= '0;
+      gap_tail_q  <= '0;
+    end else begin
+      if (gap_push) begin
+        gap_wr_q <= gap_wr_q + 1'b1;
+      end
+      if (gap_pop) begin
+        gap_rd_q <= gap_rd_q + 1'b1;
+      end
+      gap_count_q <= gap_count_q + GAP_CNT_W'(gap_push) - GAP_CNT_W'(gap_pop);
+      if (gap_pop) begin
+        gap_tail_q <= GAP_TAIL_W'(GAP_TAIL);
+      end else if (gap_tail_q != '0) begin
+        gap_tail_q <= gap_tail_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gap_push) begin
+      gap_queue_q[gap_wr_q] <= gap_push_data;
+    end
+  end
 
 endmodule

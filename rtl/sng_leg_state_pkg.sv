@@ -75,6 +75,7 @@ package sng_leg_state_pkg;
     logic                   host_write;
     logic                   host_all;
     logic [LEG_WORD_W-1:0]  host_data;
+    ecc_flip_t              host_flip;
     logic                   read_bad;
   } read_stage_t;
 
@@ -88,7 +89,8 @@ package sng_leg_state_pkg;
     FILTER_CROSSED = 4'd5,
     FILTER_BAND    = 4'd6,
     FILTER_KILLED  = 4'd7,
-    FILTER_IGNORE  = 4'd8
+    FILTER_IGNORE  = 4'd8,
+    FILTER_ECC     = 4'd9
   } filter_e;
 
   // Result of an operation, held in the write stage
@@ -114,8 +116,14 @@ package sng_leg_state_pkg;
     logic                      went_stale;
     logic [HOST_DATA_W-1:0]    rdata;
     logic                      error;
+    logic                      ecc_error;
+    ecc_flip_t                 flip;
     logic                      read_bad;
     leg_view_t                 view;
+    logic                      ecc_drop;
+    ecc_gap_t                  gap;
+    logic                      cfg_fix;
+    leg_cfg_t                  cfg;
   } write_stage_t;
 
   function automatic fresh_change_e fresh_change(input logic was_fresh, input logic now_fresh);
@@ -126,6 +134,19 @@ package sng_leg_state_pkg;
       return FRESH_LOSS;
     end
     return FRESH_SAME;
+  endfunction
+
+  // Bits that an armed host write flips in its stored code word
+  function automatic logic [255:0] flip_mask(input ecc_flip_t flip);
+    logic [255:0] mask;
+    mask = '0;
+    if (flip.valid) begin
+      mask[flip.bit0] = 1'b1;
+      if (flip.two) begin
+        mask[flip.bit1] = 1'b1;
+      end
+    end
+    return mask;
   endfunction
 
 endpackage

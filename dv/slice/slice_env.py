@@ -7,8 +7,9 @@ from cocotb import start_soon
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
+import ecc
 from slice_model import (
-    EV, GAP_NOTE, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_VIEW, LEG_WORD, SLOT_FREE, TBL_LEG_CONFIG,
+    ECC_GAP, ECC_REPORT, EV, GAP_NOTE, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_VIEW, LEG_WORD, SLOT_FREE, TBL_LEG_CONFIG,
     TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, UPD, WALK, Bank, LegModel, Lists, PassModel)
 
 
@@ -39,6 +40,8 @@ class SliceEnv:
         self.lists = Lists()
         self.bank = None
         self.accepted = []
+        self.reports = []
+        self.gap_requests = []
 
     # Clock and reset
 
@@ -49,6 +52,7 @@ class SliceEnv:
                      "fan_req_valid", "fan_req", "scrub_pass_open", "scrub_pass", "scrub_req_valid", "scrub_req_leg", "set_sel",
                      "swap_active", "gap_sweep", "sweep_token", "epoch", "slot_state"):
             getattr(dut, name).value = 0
+        dut.ecc_gap_ready.value = 1
         dut.time_prescale.value = prescale
         dut.upd0_ready.value = 1
         dut.upd1_ready.value = 1
@@ -150,26 +154,51 @@ class SliceEnv:
                             self.bank.apply(update)
             if dut.inhibit_valid.value == 1:
                 self.inhibits.append((self.cycle, dut.inhibit_epoch.value.to_unsigned()))
+            for report in self._reports(dut.ecc_report.value):
+                if report["valid"]:
+                    report["cycle"] = self.cycle
+                    self.reports.append(report)
+            if dut.ecc_gap_valid.value == 1 and dut.ecc_gap_ready.value == 1:
+                request = ECC_GAP.unpack(dut.ecc_gap_data.value.to_unsigned())
+                request["cycle"] = self.cycle
+                self.gap_requests.append(request)
             events = dut.events.value.to_unsigned()
-            for bit in range(11):
+            for bit in range(len(EV)):
                 if events >> bit & 1:
                     self.events[bit] = self.events.get(bit, 0) + 1
             stalled = self.cycle < self.stall_until
             dut.upd0_ready.value = int(not stalled and self.rng.random() < self.ready_probability[0])
             dut.upd1_ready.value = int(not stalled and self.rng.random() < self.ready_probability[1])
 
+    @staticmethod
+    def _reports(value):
+        """Unpack the report slots. A slot that is not valid may carry an unknown address."""
+        text = str(value)
+        width = ECC_REPORT.width
+        reports = []
+        for index in range(len(text) // width):
+            field = text[len(text) - (index + 1) * width:len(text) - index * width]
+            assert field[0] in "01", "report valid is unknown"
+            reports.append(ECC_REPORT.unpack(int(field, 2)) if field[0] == "1" else {"valid": 0})
+        return reports
+
     def event_count(self, name):
         return self.events.get(EV[name], 0)
 
     # Host windows
 
-    async def host(self, unit, op, table, addr, wdata=0, limit=400):
+    async def host(self, unit, op, table, addr, wdata=0, flips=(), limit=400):
+        """Run one table command; flips lists one or two code word bits that a write flips."""
         dut = self.dut
         valid = getattr(dut, f"{unit}_req_valid")
         ready = getattr(dut, f"{unit}_req_ready")
         rsp_valid = getattr(dut, f"{unit}_rsp_valid")
         rsp = getattr(dut, f"{unit}_rsp")
-        getattr(dut, f"{unit}_req").value = HOST_REQ.pack(op=op, table=table, addr=addr, wdata=wdata)
+        flip = {}
+        if flips:
+            flip = {"flip_valid": 1, "flip_two": int(len(flips) > 1), "flip_bit0": flips[0],
+                    "flip_bit1": flips[-1]}
+        getattr(dut, f"{unit}_req").value = HOST_REQ.pack(op=op, table=table, addr=addr, wdata=wdata, **flip)
         valid.value = 1
         for _ in range(limit):
             await RisingEdge(dut.clk)
@@ -180,9 +209,39 @@ class SliceEnv:
         valid.value = 0
         for _ in range(limit):
             if rsp_valid.value == 1:
-                return HOST_RSP.unpack(rsp.value.to_unsigned())
+                return HOST_RSP.unpack(self._resolve_rsp(unit, rsp.value))
             await RisingEdge(dut.clk)
         raise Watchdog(f"{unit} host command not answered")
+
+    @staticmethod
+    def _resolve_rsp(unit, value):
+        """The fan-out engine does not drive ecc_error yet, so that one bit of its answer reads as 0."""
+        text = str(value)
+        if unit == "fan" and text[0] not in "01":
+            text = "0" + text[1:]
+        assert set(text) <= set("01"), f"{unit} answer is not resolved: {text}"
+        return int(text, 2)
+
+    # Stored code words of leg state, read and written through the RAM models
+
+    def state_code(self, leg):
+        return int(self.dut.u_leg.u_state.mem[leg].value)
+
+    def set_state_code(self, leg, word):
+        self.dut.u_leg.u_state.mem[leg].value = word
+
+    def config_code(self, leg):
+        return int(self.dut.u_leg.u_config.mem[leg].value)
+
+    def set_config_code(self, leg, word):
+        self.dut.u_leg.u_config.mem[leg].value = word
+
+    def plant(self, memory, leg, *bits):
+        """Flip bits of a stored leg state (state) or configuration (config) code word."""
+        if memory == "state":
+            self.set_state_code(leg, ecc.flip(self.state_code(leg), *bits))
+        else:
+            self.set_config_code(leg, ecc.flip(self.config_code(leg), *bits))
 
     async def write_config(self, leg, cfg):
         self.model.cfg[leg] = cfg

@@ -66,6 +66,12 @@ module slice_harness
     input logic [BASKETS-1:0] set_sel,
     input logic               swap_active,
 
+    // ECC reports and gap requests of leg state
+    output logic [ECC_REPORTS*$bits(ecc_report_t)-1:0] ecc_report,
+    output logic                                       ecc_gap_valid,
+    input  logic                                       ecc_gap_ready,
+    output logic [            $bits(ecc_gap_t)-1:0]    ecc_gap_data,
+
     output logic [EV_SLICE_COUNT-1:0] events,
     output logic                      leg_init_done,
     output logic                      fan_init_done,
@@ -205,7 +211,10 @@ module slice_harness
       .rst_n(rst_n)
   );
 
-  assign ecc_gap.ready = 1'b1;
+  assign ecc_report    = leg_ecc.report;
+  assign ecc_gap_valid = ecc_gap.valid;
+  assign ecc_gap_data  = ecc_gap.data;
+  assign ecc_gap.ready = ecc_gap_ready;
 
   sng_leg_state u_leg (
       .clk      (clk),

@@ -41,13 +41,13 @@ TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1 = 1, 2, 3, 4
 
 EV = {name: index for index, name in enumerate([
     "LOOKUP_MISS", "INSERT_FAIL", "CHANNEL", "SUSPECT", "ZERO", "CROSSED", "BAND",
-    "NO_REFERENCE", "KILLED", "STALE", "UNDO"])}
+    "NO_REFERENCE", "KILLED", "STALE", "UNDO", "ECC_DROP"])}
 
 LEGS = 2560
 LIST_ROWS = 5120
 
 LEG_REC = Layout(
-    ("rtype", 8), ("flags", 8), ("channel", 16), ("seq", 32), ("id", 64), ("px0", 32), ("px1", 32),
+    ("lost", 1), ("rtype", 8), ("flags", 8), ("channel", 16), ("seq", 32), ("id", 64), ("px0", 32), ("px1", 32),
     ("venue_onehot", 2), ("gap_epoch", 16),
     ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("leg", 12))
 GAP_NOTE = Layout(("channel", 7), ("epoch", 16))
@@ -60,9 +60,15 @@ UPD = Layout(
     ("kind", 2), ("basket", 10), ("etf", 1), ("prod_bid", 65, True), ("prod_ask", 65, True),
     ("raw_bid", 32, True), ("raw_ask", 32, True), ("cov", 33, True), ("crit", 2, True),
     ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1), ("mark", 1), ("mark_pass", 4))
-HOST_REQ = Layout(("op", 2), ("table", 4), ("addr", 16), ("wdata", 192))
-HOST_RSP = Layout(("error", 1), ("rdata", 192))
-LEG_VIEW = Layout(("bid", 32, True), ("ask", 32, True), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
+HOST_REQ = Layout(
+    ("flip_valid", 1), ("flip_two", 1), ("flip_bit0", 8), ("flip_bit1", 8),
+    ("op", 2), ("table", 4), ("addr", 16), ("wdata", 192))
+HOST_RSP = Layout(("ecc_error", 1), ("error", 1), ("rdata", 192))
+LEG_VIEW = Layout(
+    ("ecc_bad", 1), ("bid", 32, True), ("ask", 32, True), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
+ECC_REPORT = Layout(("valid", 1), ("uncorrectable", 1), ("mem", 3), ("set", 1), ("slice", 2), ("addr", 16))
+ECC_GAP = Layout(("venue", 1), ("channel", 6), ("lane", 2))
+ECC_MEM_LEG_STATE, ECC_MEM_LEG_CONFIG = 1, 2
 LEG_CFG = Layout(
     ("venue", 1), ("channel", 6), ("band", 32), ("stale_limit", 16),
     ("row1", 13), ("count1", 11), ("row0", 13), ("count0", 11))
@@ -131,13 +137,15 @@ class Record:
     slot: int = 0
     epoch: int = 0
     tag: int = 0
+    lost: int = 0
     accepted_at: object = field(default=None, compare=False)
 
     def word(self):
         return LEG_REC.pack(
             rtype=self.rtype, flags=self.flags, channel=self.channel, seq=0, id=0,
             px0=self.px0 & 0xFFFFFFFF, px1=self.px1 & 0xFFFFFFFF, venue_onehot=1 << self.venue,
-            gap_epoch=self.stamp, spec=self.spec, slot=self.slot, epoch=self.epoch, tag=self.tag, leg=self.leg)
+            gap_epoch=self.stamp, spec=self.spec, slot=self.slot, epoch=self.epoch, tag=self.tag, leg=self.leg,
+            lost=self.lost)
 
 
 @dataclass

@@ -53,18 +53,41 @@ module sng_leg_state_chk
     input logic                                       rec_spec,
     input logic        [      SLOT_W-1:0]             rec_slot,
     input logic                                       issue_hit,
-    input logic                                       issue_open
+    input logic                                       issue_open,
+    input logic                                       stall,
+    input logic                                       issue_valid,
+    input logic                                       hold,
+    input logic                                       held_record,
+    input logic                                       held_bad,
+    input logic                                       held_write,
+    input logic                                       report_bad,
+    input logic                                       inhibit_valid,
+    input logic        [      EPOCH_W-1:0]             inhibit_epoch,
+    input logic        [      EPOCH_W-1:0]             epoch,
+    input logic                                       gap_push,
+    input logic                                       gap_pending,
+    input logic                                       gap_full,
+    input logic                                       gap_valid,
+    input logic                                       gap_ready,
+    input logic                                       cfg_fix_write
 );
 
   localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned READ_LATENCY_MAX = 5;
   localparam int unsigned READ_WAIT_MAX = 17;
   localparam int unsigned READ_WAIT_W = 5;
+  localparam int unsigned READ_CNT_W = 3;
+  localparam int unsigned GAP_TAIL = 4;
 
   logic                                 duplicate_leg;
   logic                                 pending_tick;
   logic                                 read_fire;
-  logic [  READ_LATENCY-1:0]            read_fire_q;
-  logic [  READ_LATENCY-1:0][LEG_W-1:0] read_leg_q;
+  logic [READ_LATENCY_MAX-1:0]            read_fire_q;
+  logic [READ_LATENCY_MAX-1:0][LEG_W-1:0] read_leg_q;
+  logic [READ_CNT_W-1:0]                read_open_q;
+  logic [READ_CNT_W-1:0]                read_recent;
+  logic [          2:0]                 gap_after_q;
+  logic                                 gap_held;
   logic [   READ_WAIT_W-1:0]            read_waited_q;
   logic                                 pass_open_q;
   logic [        PASS_W-1:0]            pass_q;
@@ -92,22 +115,46 @@ module sng_leg_state_chk
   logic                                 release_clear;
   logic                                 record_after_take;
 
-  // Follow the read handshake to the answer
+  // Follow the read handshake to the answer. An answer comes three cycles after the read is taken, and
+  // one more for each time the read or the operation ahead of it waits for corrected words.
   assign read_fire = scrub_req_valid && scrub_req_ready;
-  assign read_leg  = read_leg_q[READ_LATENCY-1];
+
+  always_comb begin
+    read_recent = '0;
+    for (int unsigned i = 0; i < READ_LATENCY_MAX; i++) begin
+      read_recent = read_recent + READ_CNT_W'(read_fire_q[i]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_fire_q   <= '0;
       read_leg_q    <= '0;
+      read_open_q   <= '0;
       read_waited_q <= '0;
     end else begin
-      read_fire_q <= {read_fire_q[READ_LATENCY-2:0], read_fire};
-      read_leg_q  <= {read_leg_q[READ_LATENCY-2:0], scrub_req_leg};
+      read_fire_q <= {read_fire_q[READ_LATENCY_MAX-2:0], read_fire};
+      read_leg_q  <= {read_leg_q[READ_LATENCY_MAX-2:0], scrub_req_leg};
+      read_open_q <= read_open_q + READ_CNT_W'(read_fire) - READ_CNT_W'(scrub_rsp_valid);
       if (!scrub_req_valid || scrub_req_ready) begin
         read_waited_q <= '0;
-      end else if (read_waited_q != '1) begin
+      end else if (read_waited_q != '1 && !stall) begin
         read_waited_q <= read_waited_q + 1'b1;
+      end
+    end
+  end
+
+  // Find the leg of the oldest open read
+  always_comb begin
+    logic [READ_CNT_W-1:0] newer;
+    newer    = '0;
+    read_leg = '0;
+    for (int unsigned i = 0; i < READ_LATENCY_MAX; i++) begin
+      if (read_fire_q[i]) begin
+        newer = newer + 1'b1;
+        if (newer == read_open_q) begin
+          read_leg = read_leg_q[i];
+        end
       end
     end
   end
@@ -170,8 +217,10 @@ module sng_leg_state_chk
   end
 
   // Invariants as single expressions, so that a proof can assert them as they are.
-  // A read is answered exactly three cycles after it is taken, and a waiting read is forced in time.
-  assign read_answered = scrub_rsp_valid == read_fire_q[READ_LATENCY-1];
+  // Every answer belongs to an open read, no read stays open past the longest latency, and a waiting
+  // read is forced in time once the cycles without an issue slot are left out.
+  assign read_answered = (!scrub_rsp_valid || read_open_q != '0) && read_open_q <= read_recent &&
+      !(scrub_rsp_valid && read_open_q == READ_CNT_W'(1) && (read_fire_q[0] || read_fire_q[1]));
   assign read_in_time = !scrub_req_valid || read_waited_q <= READ_WAIT_W'(READ_WAIT_MAX);
 
   // A walk formed after the read of its leg is marked with the pass, and a mark needs a read at or above
@@ -234,6 +283,37 @@ module sng_leg_state_chk
   assign record_after_take = !(rec_valid && rec_ready && rec_spec && released_q[rec_slot] &&
       slot_state[rec_slot] == SLOT_FREE);
 
+  // Hold the trigger inhibit from a lost record until its gap request has been taken and four cycles
+  // more, and wherever a word is uncorrectable
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_after_q <= '0;
+    end else if (gap_valid && gap_ready) begin
+      gap_after_q <= 3'(GAP_TAIL);
+    end else if (gap_after_q != '0) begin
+      gap_after_q <= gap_after_q - 1'b1;
+    end
+  end
+
+  assign gap_held = gap_push || gap_pending || gap_after_q != '0 || report_bad;
+
+  a_gap_inhibit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gap_held |-> inhibit_valid && inhibit_epoch == epoch);
+
+  a_gap_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_push |-> !gap_full);
+
+  // An uncorrectable word changes nothing, and a held operation waits exactly one cycle
+  a_bad_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) hold && held_record && held_bad |-> !held_write);
+
+  a_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |=> !hold);
+
+  a_stall_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_fix_write |-> !issue_valid);
+
   // Handshakes
 `ifndef FORMAL
   a_walk_stable :
@@ -251,14 +331,14 @@ module sng_leg_state_chk
 
   a_host_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_req_valid && host_req_ready |-> ##3 host_rsp_valid);
+    host_req_valid && host_req_ready |-> ##[3:5] host_rsp_valid);
 `endif
 
   // Scrub reads
 `ifndef FORMAL
   a_scrub_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_req_valid && scrub_req_ready |-> ##3 scrub_rsp_valid);
+    scrub_req_valid && scrub_req_ready |-> ##[3:5] scrub_rsp_valid);
 `endif
 
   a_read_answered :
@@ -401,5 +481,21 @@ bind sng_leg_state sng_leg_state_chk u_sng_leg_state_chk (
     .rec_spec       (rec.order.spec),
     .rec_slot       (rec.order.slot),
     .issue_hit      (issue_hit),
-    .issue_open     (issue_open)
+    .issue_open     (issue_open),
+    .stall          (hold || cfg_fix_write),
+    .issue_valid    (issue_valid),
+    .hold           (hold),
+    .held_record    (s1_valid && s1.op == OP_RECORD),
+    .held_bad       (state_bad || cfg_bad),
+    .held_write     (u_pipe.s1_mem_write || u_pipe.s1_entry_write || u_pipe.s1_walk),
+    .report_bad     (state_bad || cfg_bad),
+    .inhibit_valid  (drain.inhibit_valid),
+    .inhibit_epoch  (drain.inhibit_epoch),
+    .epoch          (ctl.epoch),
+    .gap_push       (gap_push),
+    .gap_pending    (ecc_gap.valid),
+    .gap_full       (gap_count_q == GAP_CNT_W'(GAP_DEPTH) && !gap_pop),
+    .gap_valid      (ecc_gap.valid),
+    .gap_ready      (ecc_gap.ready),
+    .cfg_fix_write  (cfg_fix_write)
 );

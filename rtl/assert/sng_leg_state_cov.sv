@@ -11,7 +11,16 @@ module sng_leg_state_cov
     input logic                      resolve_issue,
     input logic [        SPEC_W-1:0] resolve_index,
     input logic                      resolve_kill,
-    input logic [EV_SLICE_COUNT-1:0] events
+    input logic [EV_SLICE_COUNT-1:0] events,
+    input logic                      held,
+    input leg_op_e                   held_op,
+    input logic                      state_error,
+    input logic                      state_bad,
+    input logic                      cfg_error,
+    input logic                      cfg_bad,
+    input logic                      lost_taken,
+    input logic                      gap_waiting,
+    input logic                      fix_dropped
 );
 
   // Leg state drops and undo walks
@@ -26,6 +35,7 @@ module sng_leg_state_cov
       bins killed = {EV_SLICE_KILLED};
       bins stale = {EV_SLICE_STALE};
       bins undo = {EV_SLICE_UNDO};
+      bins ecc_drop = {EV_SLICE_ECC_DROP};
     }
   endgroup
 
@@ -63,6 +73,75 @@ module sng_leg_state_cov
   cover property (@(posedge clk) disable iff (!rst_n)
     resolve_issue && resolve_kill && skipped_q[resolve_index]);
 
+  // Errors found by each reader, numbered reader * 4 + word * 2 + uncorrectable
+  localparam int unsigned READER_RECORD = 0;
+  localparam int unsigned READER_SCAN = 4;
+  localparam int unsigned READER_READ = 8;
+  localparam int unsigned READER_HOST = 12;
+
+  covergroup cg_leg_ecc with function sample (int unsigned found);
+    cp_found: coverpoint found {
+      bins record_state_corrected = {READER_RECORD};
+      bins record_state_uncorrectable = {READER_RECORD + 1};
+      bins record_config_corrected = {READER_RECORD + 2};
+      bins record_config_uncorrectable = {READER_RECORD + 3};
+      bins scan_state_corrected = {READER_SCAN};
+      bins scan_state_uncorrectable = {READER_SCAN + 1};
+      bins scan_config_corrected = {READER_SCAN + 2};
+      bins scan_config_uncorrectable = {READER_SCAN + 3};
+      bins read_state_corrected = {READER_READ};
+      bins read_state_uncorrectable = {READER_READ + 1};
+      bins host_state_corrected = {READER_HOST};
+      bins host_state_uncorrectable = {READER_HOST + 1};
+      bins host_config_corrected = {READER_HOST + 2};
+      bins host_config_uncorrectable = {READER_HOST + 3};
+    }
+  endgroup
+
+  cg_leg_ecc u_ecc = new();
+
+  int unsigned reader;
+
+  always_comb begin
+    case (held_op)
+      OP_RECORD: reader = READER_RECORD;
+      OP_SCAN:   reader = READER_SCAN;
+      OP_READ:   reader = READER_READ;
+      OP_HOST:   reader = READER_HOST;
+      default:   reader = 16;
+    endcase
+  end
+
+  // Sample each error of the held operation
+  always @(posedge clk) begin
+    if (rst_n && held) begin
+      if (state_error) begin
+        u_ecc.sample(reader);
+      end
+      if (state_bad) begin
+        u_ecc.sample(reader + 1);
+      end
+      if (cfg_error) begin
+        u_ecc.sample(reader + 2);
+      end
+      if (cfg_bad) begin
+        u_ecc.sample(reader + 3);
+      end
+    end
+  end
+
+  // Record lost by the lookup
+  c_lost_record :
+  cover property (@(posedge clk) disable iff (!rst_n) lost_taken);
+
+  // Gap request waiting for the tracker
+  c_gap_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_waiting);
+
+  // Scanner write-back dropped for a newer configuration write
+  c_fix_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_dropped);
+
 endmodule
 
 bind sng_leg_state sng_leg_state_cov u_cov (
@@ -73,5 +152,14 @@ bind sng_leg_state sng_leg_state_cov u_cov (
     .resolve_issue(grant_res),
     .resolve_index(resolve_index),
     .resolve_kill (resolve_kill),
-    .events       (events)
+    .events       (events),
+    .held         (hold),
+    .held_op      (s1.op),
+    .state_error  (state_error),
+    .state_bad    (state_bad),
+    .cfg_error    (cfg_error),
+    .cfg_bad      (cfg_bad),
+    .lost_taken   (lost_taken),
+    .gap_waiting  (ecc_gap.valid && !ecc_gap.ready),
+    .fix_dropped  (hold && s1.op == OP_SCAN && cfg_error && !state_bad && u_pipe.held_clash_q)
 );
