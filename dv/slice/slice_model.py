@@ -289,7 +289,7 @@ class PassModel:
 
 def view_of(state, slot=None):
     """Scrub view of a leg: the buffered state with its slot, or the committed one."""
-    return dict(bid=state.bid, ask=state.ask, counted_fresh=state.counted_fresh,
+    return dict(ecc_bad=0, bid=state.bid, ask=state.ask, counted_fresh=state.counted_fresh,
                 speculative=int(slot is not None), slot=slot or 0)
 
 

@@ -1,10 +1,12 @@
 """Leg state with fan-out: directed and random tests against the reference model."""
 
 import cocotb
+import ecc
 from cocotb.triggers import RisingEdge
 
 from slice_env import SliceEnv, Watchdog
 from slice_model import (
+    ECC_MEM_LEG_CONFIG, ECC_MEM_LEG_STATE, HOST_WRITE_ALL,
     FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_CFG, LEG_WORD, REC_HALT, REC_QUOTE,
     REC_RESUME, REC_SNAPSHOT, REC_TRADE, SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_LEG_CONFIG,
     TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, WALK_STATUS, WALK_TICK, WALK_UNDO, LegConfig, Lists, Record, Walk,
@@ -724,12 +726,12 @@ async def test_host_windows(dut):
     rsp = await env.write_reference(10, REF + 5)
     assert rsp["error"] == 1
     view = await env.scrub_read(10)
-    assert view == dict(bid=buffered.bid, ask=buffered.ask, counted_fresh=buffered.counted_fresh, speculative=1,
-                        slot=4), f"view of a buffered leg {view}"
+    assert view == dict(ecc_bad=0, bid=buffered.bid, ask=buffered.ask, counted_fresh=buffered.counted_fresh,
+                        speculative=1, slot=4), f"view of a buffered leg {view}"
     env.set_slot(4, SLOT_COMMIT)
     await env.settle()
     view = await env.scrub_read(10)
-    assert view == dict(bid=REF, ask=REF + 1, counted_fresh=1, speculative=0, slot=0)
+    assert view == dict(ecc_bad=0, bid=REF, ask=REF + 1, counted_fresh=1, speculative=0, slot=0)
     env.set_slot(4, SLOT_FREE)
     env.model.leg(10).ref = REF
 
@@ -870,7 +872,7 @@ async def test_scrub_read_newest(dut):
     view = await env.scrub_read(13)
     assert view == view_of(env.model.leg(13)), f"view after the undo {view}"
     view = await env.scrub_read(2560)
-    assert view == dict(bid=0, ask=0, counted_fresh=0, speculative=0, slot=0), f"view of a leg out of range {view}"
+    assert view == dict(ecc_bad=0, bid=0, ask=0, counted_fresh=0, speculative=0, slot=0), f"view of a leg out of range {view}"
     check_baskets(env)
     await check_legs(env, [12, 13])
 
@@ -1089,3 +1091,282 @@ async def test_scrub_marks_scanner(dut):
     traffic.check()
     assert [w["fresh"] for w in env.walks if w["kind"] == WALK_STATUS] == [FRESH_LOSS] * 3
     check_baskets(env)
+
+
+# Memory protection of leg state
+
+STATE_BITS, CONFIG_BITS = ecc.LEG_STATE, ecc.LEG_CONFIG
+
+
+def state_word(state):
+    return LEG_WORD.pack(**state.__dict__)
+
+
+def check_clean_state(env, leg):
+    data, status = ecc.decode(env.state_code(leg), STATE_BITS)
+    assert status == ecc.CLEAN, f"leg {leg} state word is {status}"
+    assert data == state_word(env.model.leg(leg)), f"leg {leg} stored state differs from the model"
+
+
+def check_clean_config(env, leg):
+    data, status = ecc.decode(env.config_code(leg), CONFIG_BITS)
+    assert status == ecc.CLEAN, f"leg {leg} configuration is {status}"
+    assert data == env.model.config(leg).word(), f"leg {leg} stored configuration differs from the model"
+
+
+def reports_of(env, start, mem, uncorrectable):
+    return [(r["addr"], r["set"], r["slice"]) for r in env.reports[start:]
+            if r["mem"] == mem and r["uncorrectable"] == uncorrectable]
+
+
+async def wait_scanner_past(env, leg, limit=200_000):
+    scanner = env.dut.u_leg.u_scanner
+    for _ in range(limit):
+        if scanner.scan_leg.value.to_unsigned() > leg:
+            return
+        await RisingEdge(env.dut.clk)
+    raise Watchdog(f"scanner did not pass leg {leg}")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_ecc_corrected_records(dut):
+    """Single-bit errors in data and check bits of both words give exact walks, are reported and repaired."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(50, 7, 3)
+    lists.add(51, 7, -5, critical=1)
+    lists.add(52, 8, 9)
+    await configure(env, [50, 51, 52], lists)
+    for leg in (50, 51, 52):
+        env.model.commit(quote(leg, REF, REF + 10))
+        env.send(quote(leg, REF, REF + 10))
+    await env.settle()
+    for leg in (50, 51, 52):
+        check_clean_state(env, leg)
+        check_clean_config(env, leg)
+
+    dut._log.info("plant one flipped bit in a data bit, a check bit and a configuration bit")
+    env.plant("state", 50, 40)
+    env.plant("state", 51, STATE_BITS + 3)
+    env.plant("config", 51, 70)
+    env.plant("config", 52, CONFIG_BITS + 7)
+    start, first = len(env.reports), len(env.walks)
+    walks = []
+    for record in (quote(50, REF + 3, REF + 12), quote(51, REF - 4, REF + 8), quote(52, REF + 1, REF + 2)):
+        _, walk = env.model.commit(record)
+        walks.append(walk)
+        env.send(record)
+    await env.settle()
+    got = env.walks[first:]
+    assert len(got) == len(walks), f"walks {got}"
+    for walk_got, want in zip(got, walks):
+        assert walk_matches(walk_got, want), f"walk {walk_got} differs from {want}"
+    check_updates(env, walks, start=len(env.updates) - sum(len(lists.entries[w.leg]) for w in walks))
+    check_baskets(env)
+    assert reports_of(env, start, ECC_MEM_LEG_STATE, 0) == [(50, 0, 0), (51, 0, 0)]
+    assert reports_of(env, start, ECC_MEM_LEG_CONFIG, 0) == [(51, 0, 0), (52, 0, 0)]
+    assert not reports_of(env, start, ECC_MEM_LEG_STATE, 1) and not reports_of(env, start, ECC_MEM_LEG_CONFIG, 1)
+    assert env.event_count("ECC_DROP") == 0
+    dut._log.info("the records repaired the state words they wrote")
+    for leg in (50, 51, 52):
+        check_clean_state(env, leg)
+    await check_legs(env, [50, 51, 52])
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_ecc_scanner(dut):
+    """The scanner writes corrected words back, skips a leg with an uncorrectable word, and drops a write-back
+    that a newer configuration write overtook."""
+    env = SliceEnv(dut)
+    await env.start(prescale=0)
+    base = env.dut.u_leg.u_scanner.scan_leg.value.to_unsigned() + 40
+    legs = [base, base + 1, base + 2, base + 3]
+    lists = Lists()
+    for leg in legs:
+        lists.add(leg, 20, 4, critical=1)
+    await configure(env, legs, lists)
+    for leg in legs:
+        env.send(quote(leg, REF, REF))
+        env.model.commit(quote(leg, REF, REF))
+    await env.settle()
+    assert env.dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < base, "setup too slow for the scanner"
+
+    dut._log.info("plant errors ahead of the scanner at legs %d to %d", base, base + 3)
+    env.plant("state", base, 17)
+    env.plant("config", base, CONFIG_BITS + 1)
+    env.plant("config", base + 1, 33)
+    bad_before = env.state_code(base + 2)
+    env.plant("state", base + 2, 5, 6)
+    bad_word = env.state_code(base + 2)
+    assert bad_word != bad_before
+    env.plant("config", base + 3, 90)
+    replaced = LegConfig(band=BAND + 1, row0=env.model.config(base + 3).row0, count0=1)
+    start = len(env.reports)
+
+    scanner = env.dut.u_leg.u_scanner
+    overtaken = False
+    for _ in range(4000):
+        await RisingEdge(dut.clk)
+        if (scanner.scan_leg.value.to_unsigned() == base + 3 and dut.u_leg.u_issue.grant_scan.value == 1
+                and not overtaken):
+            overtaken = True
+            env.model.cfg[base + 3] = replaced
+            rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, base + 3, replaced.word())
+            assert rsp["error"] == 0 and rsp["ecc_error"] == 0
+        if scanner.scan_leg.value.to_unsigned() > base + 4:
+            break
+    assert overtaken, "the scanner visit of the last leg was not seen"
+    await env.settle()
+
+    dut._log.info("corrected words are written back, the overtaken one is not")
+    check_clean_state(env, base)
+    check_clean_config(env, base)
+    check_clean_config(env, base + 1)
+    check_clean_config(env, base + 3)
+    assert env.state_code(base + 2) == bad_word, "the scanner wrote a leg with an uncorrectable word"
+    assert reports_of(env, start, ECC_MEM_LEG_STATE, 0) == [(base, 0, 0)]
+    assert reports_of(env, start, ECC_MEM_LEG_STATE, 1) == [(base + 2, 0, 0)]
+    assert sorted(reports_of(env, start, ECC_MEM_LEG_CONFIG, 0)) == [(base, 0, 0), (base + 1, 0, 0), (base + 3, 0, 0)]
+    assert env.event_count("STALE") == 0
+
+
+async def expect_gap_inhibit(env, start_cycle, epoch):
+    """The inhibit is held with the current epoch from the loss until 4 cycles after the request was taken."""
+    request = env.gap_requests[-1]
+    held = {cycle for cycle, value in env.inhibits if cycle >= start_cycle and value == epoch}
+    first = min(held)
+    missing = [cycle for cycle in range(first, request["cycle"] + 5) if cycle not in held]
+    assert not missing, f"inhibit not held in cycles {missing}"
+    later = [cycle for cycle, _ in env.inhibits if cycle > request["cycle"] + 5]
+    assert not later, f"inhibit held on in cycles {later[:4]}"
+    return first
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_ecc_uncorrectable_records(dut):
+    """Uncorrectable words and lost records drop the record with a gap request and hold the inhibit until it
+    has been taken."""
+    env = SliceEnv(dut)
+    await env.start()
+    dut.epoch.value = 2
+    lists = Lists()
+    lists.add(70, 30, 6)
+    lists.add(71, 31, 7)
+    await configure(env, [70, 71], lists, venue=1, channel=5)
+    for leg in (70, 71):
+        record = quote(leg, REF, REF + 2, venue=1, channel=5)
+        env.model.commit(record)
+        env.send(record)
+    await env.settle()
+
+    cases = [("state", 70, (9, 130)), ("config", 71, (2, CONFIG_BITS + 4)), ("lost", 71, ())]
+    for lane, (memory, leg, bits) in enumerate(cases, start=1):
+        dut._log.info("record lost to %s of leg %d, tracker busy", memory, leg)
+        if memory == "state":
+            env.plant("state", leg, *bits)
+        elif memory == "config":
+            env.plant("config", leg, *bits)
+        stored = (env.state_code(leg), env.config_code(leg))
+        drops = env.event_count("ECC_DROP")
+        walks = len(env.walks)
+        requests = len(env.gap_requests)
+        start = env.cycle
+        dut.ecc_gap_ready.value = 0
+        env.send(quote(leg, REF + 1, REF + 3, venue=1, channel=5, tag=(lane << 6) | 9, lost=int(memory == "lost")))
+        await env.drain_records()
+        await env.cycles(20)
+        assert dut.ecc_gap_valid.value == 1, "no gap request waits"
+        assert env.inhibits and env.inhibits[-1][0] >= env.cycle - 1, "inhibit not held while the request waits"
+        dut.ecc_gap_ready.value = 1
+        await env.settle()
+        assert env.event_count("ECC_DROP") == drops + 1
+        assert len(env.walks) == walks, "a dropped record walked"
+        assert len(env.gap_requests) == requests + 1
+        request = env.gap_requests[-1]
+        assert (request["venue"], request["channel"], request["lane"]) == (1, 5, lane), f"gap request {request}"
+        await expect_gap_inhibit(env, start, 2)
+        assert (env.state_code(leg), env.config_code(leg)) == stored, "the leg changed"
+        bad = reports_of(env, 0, ECC_MEM_LEG_STATE if memory == "state" else ECC_MEM_LEG_CONFIG, 1)
+        assert memory == "lost" or bad[-1] == (leg, 0, 0)
+        assert env.dut.leg_busy.value.to_unsigned() == 0
+        if memory != "lost":
+            env.set_state_code(leg, ecc.encode(state_word(env.model.leg(leg)), STATE_BITS))
+            env.set_config_code(leg, ecc.encode(env.model.config(leg).word(), CONFIG_BITS))
+
+    dut._log.info("the legs are as the model has them")
+    await check_legs(env, [70, 71])
+    check_baskets(env)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_ecc_reads_and_writes(dut):
+    """Scrub reads and host reads of corrected and uncorrectable words, refused reference writes and injection."""
+    env = SliceEnv(dut)
+    await env.start()
+    lists = Lists()
+    lists.add(80, 40, 2)
+    lists.add(81, 41, 3)
+    await configure(env, [80, 81, 82], lists)
+    for leg in (80, 81):
+        record = quote(leg, REF + leg, REF + leg + 1)
+        env.model.commit(record)
+        env.send(record)
+    await env.settle()
+
+    dut._log.info("scrub reads")
+    env.plant("state", 80, 7)
+    view = await env.scrub_read(80)
+    assert view == view_of(env.model.leg(80)), f"view of a corrected word {view}"
+    env.plant("state", 81, 3, STATE_BITS + 2)
+    view = await env.scrub_read(81)
+    assert view["ecc_bad"] == 1, f"view of an uncorrectable word {view}"
+    env.set_slot(2, SLOT_SPEC)
+    buffered = quote(81, REF + 90, REF + 91, spec=1, slot=2)
+    env.send(buffered)
+    await env.drain_records()
+    await env.cycles(6)
+    view = await env.scrub_read(81)
+    assert view["ecc_bad"] == 0 and view["speculative"] == 1 and (view["bid"], view["ask"]) == (REF + 90, REF + 91)
+    env.set_slot(2, SLOT_COMMIT)
+    await env.settle()
+    env.model.commit(buffered)
+    check_clean_state(env, 81)
+    env.set_slot(2, SLOT_FREE)
+
+    dut._log.info("host reads and a refused reference write")
+    env.plant("state", 80, STATE_BITS + 8)
+    got = await env.read_state(80)
+    assert got["bid"] == env.model.leg(80).bid and got["ask"] == env.model.leg(80).ask
+    env.plant("config", 80, 12)
+    rsp = await env.host("leg", HOST_READ, TBL_LEG_CONFIG, 80)
+    assert rsp["ecc_error"] == 0 and rsp["rdata"] == env.model.config(80).word()
+    env.plant("state", 82, 100, 101)
+    bad_word = env.state_code(82)
+    rsp = await env.host("leg", HOST_READ, TBL_LEG_STATE, 82)
+    assert rsp["ecc_error"] == 1 and rsp["rdata"] & ((1 << STATE_BITS) - 1) == bad_word & ((1 << STATE_BITS) - 1)
+    env.plant("config", 82, 0, 1)
+    rsp = await env.host("leg", HOST_READ, TBL_LEG_CONFIG, 82)
+    assert rsp["ecc_error"] == 1 and rsp["rdata"] == env.config_code(82) & ((1 << CONFIG_BITS) - 1)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, LEG_WORD.pack(ref=REF + 7, ref_valid=1))
+    assert rsp["error"] == 1 and rsp["ecc_error"] == 1
+    assert env.state_code(82) == bad_word, "a refused write changed the word"
+
+    dut._log.info("full writes repair, armed writes flip their bits")
+    full = LEG_WORD.pack(ref=REF, ref_valid=1, bid=5, ask=6)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, full | HOST_WRITE_ALL)
+    assert rsp["error"] == 0 and rsp["ecc_error"] == 0
+    assert env.state_code(82) == ecc.encode(full, STATE_BITS)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, full | HOST_WRITE_ALL, flips=(3, STATE_BITS + 8))
+    assert env.state_code(82) == ecc.flip(ecc.encode(full, STATE_BITS), 3, STATE_BITS + 8)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, LEG_WORD.pack(ref=REF + 1, ref_valid=1), flips=(40,))
+    assert rsp["error"] == 0
+    updated = full & ~(((1 << 32) - 1) << 96) | ((REF + 1) << 96)
+    assert env.state_code(82) == ecc.flip(ecc.encode(updated, STATE_BITS), 40)
+    cfg = LegConfig(band=BAND, stale_limit=9)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 82, cfg.word(), flips=(CONFIG_BITS + 7,))
+    assert env.config_code(82) == ecc.flip(ecc.encode(cfg.word(), CONFIG_BITS), CONFIG_BITS + 7)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 82, cfg.word(), flips=(200, 5))
+    assert env.config_code(82) == ecc.flip(ecc.encode(cfg.word(), CONFIG_BITS), 5), "a bit past the end flipped"
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 82, cfg.word(), flips=(240,))
+    assert env.config_code(82) == ecc.encode(cfg.word(), CONFIG_BITS)
