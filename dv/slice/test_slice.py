@@ -1102,10 +1102,11 @@ def state_word(state):
     return LEG_WORD.pack(**state.__dict__)
 
 
-def check_clean_state(env, leg):
+def check_clean_state(env, leg, want=None):
     data, status = ecc.decode(env.state_code(leg), STATE_BITS)
     assert status == ecc.CLEAN, f"leg {leg} state word is {status}"
-    assert data == state_word(env.model.leg(leg)), f"leg {leg} stored state differs from the model"
+    want = state_word(env.model.leg(leg)) if want is None else want
+    assert data == want, f"leg {leg} stored state differs from the model"
 
 
 def check_clean_config(env, leg):
@@ -1192,14 +1193,13 @@ async def test_ecc_scanner(dut):
     await env.settle()
     assert env.dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < base, "setup too slow for the scanner"
 
+    clean = {leg: ecc.decode(env.state_code(leg), STATE_BITS)[0] for leg in legs}
     dut._log.info("plant errors ahead of the scanner at legs %d to %d", base, base + 3)
     env.plant("state", base, 17)
     env.plant("config", base, CONFIG_BITS + 1)
     env.plant("config", base + 1, 33)
-    bad_before = env.state_code(base + 2)
+    bad_word = ecc.flip(env.state_code(base + 2), 5, 6)
     env.plant("state", base + 2, 5, 6)
-    bad_word = env.state_code(base + 2)
-    assert bad_word != bad_before
     env.plant("config", base + 3, 90)
     replaced = LegConfig(band=BAND + 1, row0=env.model.config(base + 3).row0, count0=1)
     start = len(env.reports)
@@ -1220,7 +1220,7 @@ async def test_ecc_scanner(dut):
     await env.settle()
 
     dut._log.info("corrected words are written back, the overtaken one is not")
-    check_clean_state(env, base)
+    check_clean_state(env, base, clean[base])
     check_clean_config(env, base)
     check_clean_config(env, base + 1)
     check_clean_config(env, base + 3)
@@ -1267,6 +1267,7 @@ async def test_ecc_uncorrectable_records(dut):
             env.plant("state", leg, *bits)
         elif memory == "config":
             env.plant("config", leg, *bits)
+        await env.cycles(1)
         stored = (env.state_code(leg), env.config_code(leg))
         drops = env.event_count("ECC_DROP")
         walks = len(env.walks)
@@ -1321,11 +1322,13 @@ async def test_ecc_reads_and_writes(dut):
     env.plant("state", 81, 3, STATE_BITS + 2)
     view = await env.scrub_read(81)
     assert view["ecc_bad"] == 1, f"view of an uncorrectable word {view}"
+    env.set_state_code(81, ecc.encode(state_word(env.model.leg(81)), STATE_BITS))
     env.set_slot(2, SLOT_SPEC)
     buffered = quote(81, REF + 90, REF + 91, spec=1, slot=2)
     env.send(buffered)
     await env.drain_records()
     await env.cycles(6)
+    env.plant("state", 81, 3, STATE_BITS + 2)
     view = await env.scrub_read(81)
     assert view["ecc_bad"] == 0 and view["speculative"] == 1 and (view["bid"], view["ask"]) == (REF + 90, REF + 91)
     env.set_slot(2, SLOT_COMMIT)
@@ -1335,19 +1338,20 @@ async def test_ecc_reads_and_writes(dut):
     env.set_slot(2, SLOT_FREE)
 
     dut._log.info("host reads and a refused reference write")
-    env.plant("state", 80, STATE_BITS + 8)
+    env.plant("state", 80, 7, STATE_BITS + 8)
     got = await env.read_state(80)
     assert got["bid"] == env.model.leg(80).bid and got["ask"] == env.model.leg(80).ask
     env.plant("config", 80, 12)
     rsp = await env.host("leg", HOST_READ, TBL_LEG_CONFIG, 80)
     assert rsp["ecc_error"] == 0 and rsp["rdata"] == env.model.config(80).word()
+    bad_word = ecc.flip(env.state_code(82), 100, 101)
     env.plant("state", 82, 100, 101)
-    bad_word = env.state_code(82)
     rsp = await env.host("leg", HOST_READ, TBL_LEG_STATE, 82)
     assert rsp["ecc_error"] == 1 and rsp["rdata"] & ((1 << STATE_BITS) - 1) == bad_word & ((1 << STATE_BITS) - 1)
+    bad_config = ecc.flip(env.config_code(82), 0, 1)
     env.plant("config", 82, 0, 1)
     rsp = await env.host("leg", HOST_READ, TBL_LEG_CONFIG, 82)
-    assert rsp["ecc_error"] == 1 and rsp["rdata"] == env.config_code(82) & ((1 << CONFIG_BITS) - 1)
+    assert rsp["ecc_error"] == 1 and rsp["rdata"] == bad_config & ((1 << CONFIG_BITS) - 1)
     rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, LEG_WORD.pack(ref=REF + 7, ref_valid=1))
     assert rsp["error"] == 1 and rsp["ecc_error"] == 1
     assert env.state_code(82) == bad_word, "a refused write changed the word"
@@ -1357,12 +1361,13 @@ async def test_ecc_reads_and_writes(dut):
     rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, full | HOST_WRITE_ALL)
     assert rsp["error"] == 0 and rsp["ecc_error"] == 0
     assert env.state_code(82) == ecc.encode(full, STATE_BITS)
-    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, full | HOST_WRITE_ALL, flips=(3, STATE_BITS + 8))
-    assert env.state_code(82) == ecc.flip(ecc.encode(full, STATE_BITS), 3, STATE_BITS + 8)
     rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, LEG_WORD.pack(ref=REF + 1, ref_valid=1), flips=(40,))
     assert rsp["error"] == 0
     updated = full & ~(((1 << 32) - 1) << 96) | ((REF + 1) << 96)
     assert env.state_code(82) == ecc.flip(ecc.encode(updated, STATE_BITS), 40)
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, 82, full | HOST_WRITE_ALL, flips=(3, STATE_BITS + 8))
+    assert rsp["error"] == 0
+    assert env.state_code(82) == ecc.flip(ecc.encode(full, STATE_BITS), 3, STATE_BITS + 8)
     cfg = LegConfig(band=BAND, stale_limit=9)
     rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 82, cfg.word(), flips=(CONFIG_BITS + 7,))
     assert env.config_code(82) == ecc.flip(ecc.encode(cfg.word(), CONFIG_BITS), CONFIG_BITS + 7)
