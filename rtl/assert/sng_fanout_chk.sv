@@ -20,7 +20,26 @@ module sng_fanout_chk
     input walk_t            next_walk,
     input logic             active,
     input logic  [3:0]      queue_count,
-    input logic  [1:0][3:0] port_queued
+    input logic  [1:0][3:0] port_queued,
+
+    // List memory and its readers
+    input logic  [1:0]       ram_en,
+    input logic  [1:0]       ram_we,
+    input logic  [12:0]      ram_addr,
+    input logic              patrol_grant,
+    input logic              patrol_write,
+    input logic              patrol_force,
+    input logic              row_valid,
+    input logic              row_fixed,
+    input logic              row_error,
+    input logic  [1:0]       row_bad,
+    input logic  [1:0]       row_report,
+    input logic  [1:0]       row_lost,
+    input logic  [1:0][50:0] row_data,
+    input logic  [1:0]       keep,
+    input logic              read_valid,
+    input logic              wait_valid,
+    input logic              inhibit_valid
 );
 
   localparam int unsigned QUEUE_DEPTH = 8;
@@ -65,7 +84,7 @@ module sng_fanout_chk
 
   a_host_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_req_valid && host_req_ready |-> ##2 host_rsp_valid);
+    host_req_valid && host_req_ready |-> ##3 host_rsp_valid);
 
   // Queues never overflow
   a_queue_bound :
@@ -81,6 +100,75 @@ module sng_fanout_chk
   a_walk_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     take |-> next_walk == ((order_rd_q == order_wr_q) ? walk : order_q[order_rd_q]));
+
+  // Every entry sent to the multipliers is a clean code word
+  logic [1:0] issued_corrected;
+  logic [1:0] issued_bad;
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_issued
+    sng_secded_dec #(
+        .DATA_W(LIST_ENTRY_W)
+    ) u_dec (
+        .code         (row_data[entry]),
+        .data         (),
+        .code_fixed   (),
+        .corrected    (issued_corrected[entry]),
+        .uncorrectable(issued_bad[entry])
+    );
+
+    a_issue_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      keep[entry] |-> !issued_corrected[entry] && !issued_bad[entry]);
+
+    a_no_update_from_lost :
+    assert property (@(posedge clk) disable iff (!rst_n) row_fixed && row_lost[entry] |-> !keep[entry]);
+  end
+
+  // A row with an error is held for exactly one cycle and sent corrected
+  a_fix_next :
+  assert property (@(posedge clk) disable iff (!rst_n) row_error |=> row_valid && row_fixed && !row_error);
+
+  a_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(row_error && wait_valid && read_valid));
+
+  a_wait_behind_row :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> row_valid);
+
+  // The inhibit follows an uncorrectable entry of a walk in the next cycle
+  a_inhibit_after_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_report & row_bad) != '0 |=> inhibit_valid);
+
+  // A patrol write-back never follows another write to its row
+  logic        track_valid_q;
+  logic        track_set_q;
+  logic [12:0] track_row_q;
+  logic        track_written_q;
+  logic        other_write;
+
+  assign other_write = (ram_en & ram_we) != '0 && !(patrol_grant && patrol_write);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_valid_q   <= 1'b0;
+      track_written_q <= 1'b0;
+    end else if (init_done && patrol_grant && !patrol_write) begin
+      track_valid_q   <= 1'b1;
+      track_set_q     <= ram_en[1];
+      track_row_q     <= ram_addr;
+      track_written_q <= 1'b0;
+    end else if (other_write && ram_addr == track_row_q && ram_en[track_set_q]) begin
+      track_written_q <= 1'b1;
+    end
+  end
+
+  a_writeback_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patrol_grant && patrol_write |-> track_valid_q && !track_written_q && ram_addr == track_row_q &&
+      ram_en[track_set_q] && ram_we[track_set_q]);
+
+  // A forced patrol cycle takes the port from everyone else
+  a_force_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) patrol_force |-> patrol_grant && !host_req_ready);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) take && active);
@@ -105,5 +193,22 @@ bind sng_fanout sng_fanout_chk u_sng_fanout_chk (
     .next_walk     (next_walk),
     .active        (active_q),
     .queue_count   (queue_count_q),
-    .port_queued   (port_queued)
+    .port_queued   (port_queued),
+    .ram_en        (2'(ram_en)),
+    .ram_we        (2'(ram_we)),
+    .ram_addr      (ram_addr),
+    .patrol_grant  (patrol_grant),
+    .patrol_write  (patrol_write_q),
+    .patrol_force  (patrol_force),
+    .row_valid     (row_valid_q),
+    .row_fixed     (row_fixed_q),
+    .row_error     (row_error),
+    .row_bad       (row_bad),
+    .row_report    (row_report),
+    .row_lost      (row_lost_q),
+    .row_data      (row_data_q),
+    .keep          (keep),
+    .read_valid    (read_valid_q),
+    .wait_valid    (wait_valid_q),
+    .inhibit_valid (drain.inhibit_valid)
 );

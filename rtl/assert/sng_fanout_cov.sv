@@ -1,0 +1,83 @@
+// Fan-out engine cover points
+
+module sng_fanout_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] row_report,
+    input logic [1:0] row_bad,
+    input logic       side_check,
+    input logic       side_host,
+    input logic [1:0] side_corrected,
+    input logic [1:0] side_bad,
+    input logic       patrol_grant,
+    input logic       patrol_write,
+    input logic       patrol_force,
+    input logic       patrol_checked,
+    input logic       patrol_repair,
+    input logic       patrol_stale,
+    input logic       patrol_hit,
+    input logic       walk_wants,
+    input logic       wait_valid
+);
+
+  // Errors by reader and class
+  c_walk_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) (row_report & ~row_bad) != '0);
+
+  c_walk_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) (row_report & row_bad) != '0);
+
+  c_walk_both_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) row_report == 2'b11);
+
+  c_walk_row_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) row_report != '0 && wait_valid);
+
+  c_host_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    side_check && side_host && side_corrected != '0 && side_bad == '0);
+
+  c_host_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) side_check && side_host && side_bad != '0);
+
+  c_patrol_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) patrol_repair);
+
+  c_patrol_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) side_check && !side_host && side_bad != '0);
+
+  // Patrol write-backs and slots
+  c_patrol_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) patrol_grant && patrol_write);
+
+  c_patrol_write_back_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (patrol_repair && (patrol_stale || patrol_hit)) || (patrol_write && patrol_hit));
+
+  c_patrol_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) patrol_force && walk_wants);
+
+  c_patrol_clean :
+  cover property (@(posedge clk) disable iff (!rst_n) patrol_checked && side_corrected == '0 && side_bad == '0);
+
+endmodule
+
+bind sng_fanout sng_fanout_cov u_sng_fanout_cov (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .row_report    (row_report),
+    .row_bad       (row_bad),
+    .side_check    (side_check_q),
+    .side_host     (side_check_host_q),
+    .side_corrected(side_corrected),
+    .side_bad      (side_bad),
+    .patrol_grant  (patrol_grant),
+    .patrol_write  (patrol_write_q),
+    .patrol_force  (patrol_force),
+    .patrol_checked(patrol_checked),
+    .patrol_repair (patrol_repair),
+    .patrol_stale  (patrol_stale_q),
+    .patrol_hit    (patrol_hit),
+    .walk_wants    (walk_wants),
+    .wait_valid    (wait_valid_q)
+);
