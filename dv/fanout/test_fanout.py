@@ -1,0 +1,576 @@
+"""Fan-out engine testbench: list ECC on walks, host commands and the patrol."""
+
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+import ecc
+from fanout_model import (
+    CODE_BITS, ECC_MEM_LIST, ENTRY, FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP,
+    HOST_WRITE, LIST_ROWS, PATROL_WAIT, REPORT, REPORTS, ROW_BITS, TBL_LIST0, TBL_LIST1, UPD, WALK, WALK_STATUS,
+    WALK_TICK, WALK_UNDO, ListMemory, Lists, host_row, make_walk, split_row, walk_result)
+
+SWEEP_CYCLES = 5120
+WALK_LATENCY = 5
+
+
+class Watchdog(Exception):
+    pass
+
+
+class FanoutEnv:
+    """Clock, reset, walk driver, host port and monitors of one fan-out engine."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.walks = deque()
+        self.accepted = []
+        self.updates = ([], [])
+        self.reports = []
+        self.inhibits = []
+        self.patrol = []
+        self.forced = 0
+        self.ready_probability = 1.0
+        self.sets = 1
+        self.memory = None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        for name in ("walk_valid", "walk_data", "host_req_valid", "host_req", "set_sel", "swap_active", "epoch",
+                     "patrol_interval"):
+            getattr(dut, name).value = 0
+        dut.upd0_ready.value = 1
+        dut.upd1_ready.value = 1
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.sets = 2 if dut.shadow_built.value == 1 else 1
+        self.memory = ListMemory(self.sets)
+        cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._drive_walks())
+        waited = 0
+        while dut.init_done.value == 0:
+            await RisingEdge(dut.clk)
+            waited += 1
+            if waited > SWEEP_CYCLES + 100:
+                raise Watchdog("init sweep did not finish")
+        self.init_cycles = waited
+        dut._log.info("init sweep done %d cycles after reset, %d list sets", waited, self.sets)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    # Monitors
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            for port, (valid, ready, data) in enumerate(
+                    ((dut.upd0_valid, dut.upd0_ready, dut.upd0_data), (dut.upd1_valid, dut.upd1_ready, dut.upd1_data))):
+                if valid.value == 1 and ready.value == 1:
+                    update = UPD.unpack(data.value.to_unsigned())
+                    update["cycle"] = self.cycle
+                    self.updates[port].append(update)
+            reports = dut.report.value.to_unsigned()
+            for index in range(REPORTS):
+                report = REPORT.unpack(reports >> (index * REPORT.width))
+                if report["valid"]:
+                    report["cycle"] = self.cycle
+                    report["place"] = index
+                    self.reports.append(report)
+            if dut.inhibit_valid.value == 1:
+                self.inhibits.append((self.cycle, dut.inhibit_epoch.value.to_unsigned()))
+            if dut.patrol_grant.value == 1:
+                self.patrol.append(dict(cycle=self.cycle, write=int(dut.patrol_write.value),
+                                        forced=int(dut.patrol_force.value), set=int(dut.patrol_set.value),
+                                        row=dut.patrol_row.value.to_unsigned()))
+            ready = self.rng.random() < self.ready_probability
+            dut.upd0_ready.value = int(ready or self.rng.random() < 0.5)
+            dut.upd1_ready.value = int(ready or self.rng.random() < 0.5)
+
+    def clear(self):
+        self.accepted.clear()
+        self.updates[0].clear()
+        self.updates[1].clear()
+        self.reports.clear()
+        self.inhibits.clear()
+        self.patrol.clear()
+
+    # Walks
+
+    def send(self, walk):
+        self.walks.append(walk)
+
+    async def _drive_walks(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            if current is not None and dut.walk_valid.value == 1 and dut.walk_ready.value == 1:
+                current["accepted_at"] = self.cycle
+                self.accepted.append(current)
+                current = None
+            if current is None and self.walks:
+                current = self.walks.popleft()
+                dut.walk_data.value = WALK.pack(**current)
+            dut.walk_valid.value = int(current is not None)
+
+    async def settle(self, limit=20000):
+        """Wait until every walk has been taken and the engine holds no work."""
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if (not self.walks and self.dut.walk_valid.value == 0 and self.dut.busy.value.to_unsigned() == 0
+                    and self.dut.upd0_valid.value == 0 and self.dut.upd1_valid.value == 0):
+                await self.cycles(4)
+                return
+        raise Watchdog("engine did not settle")
+
+    # Host port
+
+    async def host(self, op, table, addr, wdata=0, flips=(), limit=400):
+        dut = self.dut
+        request = dict(op=op, table=table, addr=addr, wdata=wdata)
+        if flips:
+            request.update(flip_valid=1, bit0=flips[0], flip_two=int(len(flips) > 1),
+                           bit1=flips[1] if len(flips) > 1 else 0)
+        dut.host_req.value = HOST_REQ.pack(**request)
+        dut.host_req_valid.value = 1
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            if dut.host_req_ready.value == 1:
+                break
+        else:
+            raise Watchdog("host command not taken")
+        taken = self.cycle
+        dut.host_req_valid.value = 0
+        for _ in range(limit):
+            if dut.host_rsp_valid.value == 1:
+                rsp = HOST_RSP.unpack(dut.host_rsp.value.to_unsigned())
+                rsp["taken"] = taken
+                rsp["latency"] = self.cycle - taken
+                return rsp
+            await RisingEdge(dut.clk)
+        raise Watchdog("host command not answered")
+
+    async def write_row(self, set_index, row, word, flips=()):
+        rsp = await self.host(HOST_WRITE, TBL_LIST0 + set_index, row, word, flips)
+        assert rsp["error"] == 0 and rsp["ecc_error"] == 0
+        self.memory.write(set_index, row, word, flips)
+
+    async def load(self, lists, set_index=0, first_row=0, flips=None):
+        """Write a set of lists, each row with the bits that flips gives for it (a dict by row)."""
+        pointers, rows = lists.layout(first_row)
+        for row, word in rows.items():
+            await self.write_row(set_index, row, word, (flips or {}).get(row, ()))
+        return pointers
+
+    async def patrol_round(self, interval=1, limit=400_000):
+        """Run the patrol over every row of both sets once, from where it stands."""
+        total = self.sets * LIST_ROWS
+        self.dut.patrol_interval.value = interval
+        reads = 0
+        seen = len(self.patrol)
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            while seen < len(self.patrol):
+                reads += 1 - self.patrol[seen]["write"]
+                seen += 1
+            if reads == total:
+                break
+        else:
+            raise Watchdog(f"patrol read {reads} of {total} rows")
+        self.dut.patrol_interval.value = 0
+        await self.cycles(8)
+        self.dut._log.info("patrol round of %d rows done", total)
+
+
+def random_entry(rng, basket):
+    return dict(basket=basket, weight=rng.randint(-2**31, 2**31 - 1), critical=int(rng.random() < 0.3),
+                etf=int(rng.random() < 0.1))
+
+
+def random_lists(rng, legs, low=1, high=40):
+    lists = Lists()
+    for leg in legs:
+        for basket in sorted(rng.sample(range(1024), rng.randint(low, high))):
+            entry = random_entry(rng, basket)
+            lists.add(leg, **entry)
+    return lists
+
+
+def random_walk(rng, leg, pointers, epoch=0, pointers1=None):
+    kind = rng.choice([WALK_TICK, WALK_TICK, WALK_UNDO, WALK_STATUS])
+    return make_walk(leg, pointers[leg], kind=kind, d_bid=rng.randint(-2**32, 2**32 - 1),
+                     d_ask=rng.randint(-2**32, 2**32 - 1), etf_bid=rng.randint(-2**31, 2**31 - 1),
+                     etf_ask=rng.randint(-2**31, 2**31 - 1), fresh=rng.choice([FRESH_SAME, FRESH_GAIN, FRESH_LOSS]),
+                     epoch=epoch, tag=rng.getrandbits(8), spec=rng.getrandbits(1), slot=rng.getrandbits(3),
+                     slot_first=rng.getrandbits(1), mark=rng.getrandbits(1), mark_pass=rng.getrandbits(4),
+                     pointers1=pointers1[leg] if pointers1 else None)
+
+
+def strip(update):
+    return {key: value for key, value in update.items() if key != "cycle"}
+
+
+def check_walks(env, walks, **options):
+    """Compare every update and every walk report with the model, walk by walk in order."""
+    want_ports = ([], [])
+    want_reports = []
+    for walk in walks:
+        ports, reports = walk_result(walk, env.memory, **options)
+        want_ports[0].extend(ports[0])
+        want_ports[1].extend(ports[1])
+        want_reports.extend(reports)
+    for port in range(2):
+        got = [strip(u) for u in env.updates[port]]
+        assert len(got) == len(want_ports[port]), \
+            f"port {port}: {len(got)} updates, want {len(want_ports[port])}"
+        for index, (g, w) in enumerate(zip(got, want_ports[port])):
+            assert g == w, f"port {port} update {index}: got {g}, want {w}"
+    got_reports = [(r["uncorrectable"], r["set"], r["addr"]) for r in env.reports if r["place"] < 2]
+    want = [(r["uncorrectable"], r["set"], r["addr"]) for r in want_reports]
+    assert Counter(got_reports) == Counter(want), f"walk reports {sorted(got_reports)}, want {sorted(want)}"
+    for report in env.reports:
+        assert report["mem"] == ECC_MEM_LIST and report["slice"] == 0
+    env.dut._log.info("%d walks, %d and %d updates, %d walk reports match the model", len(walks),
+                      len(want_ports[0]), len(want_ports[1]), len(want))
+
+
+def single_flip(rng, count):
+    """A flip of one bit in a data, check or parity position of either entry."""
+    entry = rng.randrange(2) if count == 2 else 0
+    return (entry * CODE_BITS + rng.randrange(CODE_BITS),)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_init_sweep(dut):
+    """The sweep leaves the all-zero code word in every row of both sets, and the patrol finds nothing."""
+    env = FanoutEnv(dut)
+    await env.start()
+    assert SWEEP_CYCLES <= env.init_cycles <= SWEEP_CYCLES + 2, f"init sweep took {env.init_cycles} cycles"
+    for set_index in range(env.sets):
+        for row in (0, 1, 2559, 2560, LIST_ROWS - 1):
+            rsp = await env.host(HOST_READ, TBL_LIST0 + set_index, row)
+            assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 0, 0), f"set {set_index} row {row}: {rsp}"
+    await env.patrol_round()
+    assert not env.reports, f"reports after the sweep: {env.reports[:4]}"
+    assert all(not p["write"] for p in env.patrol), "patrol wrote a clean row back"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_correctable_walks(dut):
+    """Single-bit errors in data, check and parity bits walk like clean rows, and the patrol repairs them."""
+    env = FanoutEnv(dut, seed=2)
+    await env.start()
+    env.ready_probability = 0.6
+    rng = env.rng
+    legs = list(range(12))
+    lists = random_lists(rng, legs)
+    _, rows = lists.layout()
+    flips = {row: single_flip(rng, 2 if (word >> 44) else 1) for row, word in rows.items() if rng.random() < 0.6}
+    pointers = await env.load(lists, flips=flips)
+    bad = env.memory.bad_rows()
+    dut._log.info("%d of %d rows hold a single-bit error", len(bad), len(rows))
+    assert len(bad) == len(flips)
+
+    env.clear()
+    walks = [random_walk(rng, rng.choice(legs), pointers) for _ in range(60)]
+    for walk in walks:
+        env.send(walk)
+    await env.settle()
+    check_walks(env, walks)
+    assert not env.inhibits, "a corrected entry raised the inhibit"
+
+    # Repair by the patrol, then a round that finds nothing
+    env.clear()
+    await env.patrol_round(interval=2)
+    found = sorted((r["set"], r["addr"] >> 1) for r in env.reports)
+    want = sorted((s, row) for s, row in bad for _, status in env.memory.entries(s, row) if status != ecc.CLEAN)
+    assert found == want, f"patrol found {found}, want {want}"
+    assert all(r["place"] >= 2 and not r["uncorrectable"] for r in env.reports)
+    written = sorted((p["set"], p["row"]) for p in env.patrol if p["write"])
+    assert written == sorted(bad), f"patrol wrote back {written}, want {sorted(bad)}"
+    for set_index, row in bad:
+        assert env.memory.repair(set_index, row)
+    env.clear()
+    await env.patrol_round(interval=2)
+    assert not env.reports, f"second round found {env.reports[:4]}"
+    assert not any(p["write"] for p in env.patrol)
+
+    env.clear()
+    for walk in walks:
+        env.send(walk)
+    await env.settle()
+    check_walks(env, walks)
+    assert not env.reports
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_uncorrectable_entry(dut):
+    """A two-bit error skips exactly its entry, reports it and raises the inhibit before any later update."""
+    env = FanoutEnv(dut, seed=3)
+    await env.start()
+    rng = env.rng
+    lists = Lists()
+    for basket in range(0, 90, 10):
+        lists.add(1, **random_entry(rng, basket))
+    for basket in (3, 4, 5, 6):
+        lists.add(2, **random_entry(rng, basket))
+    for basket in (7, 8, 9):
+        lists.add(3, **random_entry(rng, basket))
+    for basket in (100, 200, 300):
+        lists.add(4, **random_entry(rng, basket))
+    pointers, _ = lists.layout()
+    row3, count3 = pointers[3]
+    # Leg 1 loses entry 3, leg 2 has both entries of its first row corrected, leg 3 has a two-bit error in the
+    # unused half of its last row, which its walks never read, and leg 4 loses entry 0
+    flips = {pointers[1][0] + 1: (CODE_BITS + 2, CODE_BITS + 40), pointers[2][0]: (7, CODE_BITS + 44),
+             row3 + count3 // 2: (CODE_BITS + 1, CODE_BITS + 9), pointers[4][0]: (7, 8)}
+    await env.load(lists, flips=flips)
+    dut._log.info("planted rows %s", {row: [s for _, s in env.memory.entries(0, row)] for row in flips})
+
+    for leg, lost in ((1, 3), (2, None), (3, None), (4, 0)):
+        env.clear()
+        dut.epoch.value = leg % 4
+        walk = random_walk(rng, leg, pointers, epoch=0)
+        walk["kind"] = WALK_TICK
+        env.send(walk)
+        await env.settle()
+        check_walks(env, [walk])
+        if lost is None:
+            assert not env.inhibits, "the inhibit rose without a lost entry"
+            continue
+        assert env.inhibits, "no inhibit for a lost entry"
+        first = env.inhibits[0]
+        assert first[1] == leg % 4, f"inhibit epoch {first[1]}, want the current epoch {leg % 4}"
+        later = [u["cycle"] for port in range(2) for u in env.updates[port]
+                 if [e["basket"] for e in lists.entries[leg]].index(u["basket"]) > lost]
+        if later:
+            assert first[0] <= min(later), f"inhibit at {first[0]}, a later update left at {min(later)}"
+        report = [r for r in env.reports if r["uncorrectable"]]
+        assert report and report[0]["cycle"] <= first[0] + 1
+        dut._log.info("leg %d: entry %d lost, inhibit at cycle %d, first later update at %s", leg, lost,
+                      first[0], min(later) if later else None)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_host_reads(dut):
+    """Host reads return corrected entries, or the stored bits with ECC_ERROR, and injection counts row bits."""
+    env = FanoutEnv(dut, seed=4)
+    await env.start()
+    rng = env.rng
+    cases = [
+        ("data bit of entry 0", (5,)),
+        ("check bit of entry 1", (CODE_BITS + 45,)),
+        ("parity bit of entry 0", (CODE_BITS - 1,)),
+        ("parity bit of entry 1", (ROW_BITS - 1,)),
+        ("one bit in each entry", (3, CODE_BITS + 20)),
+        ("two bits of entry 1", (CODE_BITS + 10, CODE_BITS + 30)),
+        ("two bits of entry 0", (0, 44)),
+        ("bit past the row", (ROW_BITS,)),
+        ("second bit past the row", (17, 255)),
+        ("same bit twice", (9, 9)),
+    ]
+    for index, (name, bits) in enumerate(cases):
+        set_index = index % env.sets
+        row = rng.randrange(LIST_ROWS)
+        word = host_row(random_entry(rng, rng.randrange(1024)), random_entry(rng, rng.randrange(1024)))
+        rsp = await env.host(HOST_WRITE, TBL_LIST0 + set_index, row, word, bits)
+        assert rsp["error"] == 0 and rsp["latency"] == 3
+        env.memory.write(set_index, row, word, bits)
+        entries = env.memory.entries(set_index, row)
+        env.clear()
+        rsp = await env.host(HOST_READ, TBL_LIST0 + set_index, row)
+        await env.cycles(3)
+        want_data = entries[0][0] | (entries[1][0] << 44)
+        want_bad = any(s == ecc.UNCORRECTABLE for _, s in entries)
+        assert rsp["error"] == 0 and rsp["latency"] == 3
+        assert rsp["rdata"] == want_data, f"{name}: read {rsp['rdata']:x}, want {want_data:x}"
+        assert rsp["ecc_error"] == int(want_bad), f"{name}: ECC_ERROR {rsp['ecc_error']}"
+        if not want_bad:
+            assert split_row(rsp["rdata"]) == split_row(word)
+        got = sorted((r["addr"], r["uncorrectable"], r["set"]) for r in env.reports)
+        want = sorted((row * 2 + k, int(s == ecc.UNCORRECTABLE), set_index) for k, (_, s) in enumerate(entries)
+                      if s != ecc.CLEAN)
+        assert got == want, f"{name}: reports {got}, want {want}"
+        assert all(r["place"] >= 2 for r in env.reports)
+        assert not env.inhibits, "a host read raised the inhibit"
+        dut._log.info("%s: %s, ECC_ERROR %d", name, [s for _, s in entries], rsp["ecc_error"])
+
+    # Refused commands touch nothing
+    for op, table, addr in ((HOST_READ, TBL_LIST0, LIST_ROWS), (HOST_INSERT, TBL_LIST0, 0), (HOST_READ, 5, 0)) + \
+            (((HOST_WRITE, TBL_LIST1, 0),) if env.sets == 1 else ()):
+        rsp = await env.host(op, table, addr, 1, (3,))
+        assert rsp["error"] == 1 and rsp["ecc_error"] == 0 and rsp["rdata"] == 0
+    rsp = await env.host(HOST_READ, TBL_LIST0, 0)
+    assert rsp["rdata"] == 0 and rsp["ecc_error"] == 0
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_hot_leg_rate(dut):
+    """A leg on all 1,024 baskets sends two updates a cycle, and a corrected row costs one cycle."""
+    env = FanoutEnv(dut, seed=5)
+    await env.start()
+    rng = env.rng
+    lists = Lists()
+    for basket in range(1024):
+        lists.add(7, **random_entry(rng, basket))
+    pointers = await env.load(lists)
+    spans = []
+    for errors in (0, 4):
+        for row in rng.sample(range(1, 512), errors):
+            await env.write_row(0, row, host_row(*[ENTRY.unpack(d) for d, _ in env.memory.entries(0, row)]),
+                                single_flip(rng, 2))
+        env.clear()
+        walk = random_walk(rng, 7, pointers)
+        env.send(walk)
+        await env.settle()
+        check_walks(env, [walk])
+        first = min(env.updates[0][0]["cycle"], env.updates[1][0]["cycle"])
+        last = max(env.updates[0][-1]["cycle"], env.updates[1][-1]["cycle"])
+        latency = first - env.accepted[0]["accepted_at"]
+        spans.append(last - first + 1)
+        dut._log.info("%d corrected rows: first update %d cycles after the walk, updates span %d cycles", errors,
+                      latency, last - first + 1)
+        assert latency <= WALK_LATENCY
+        assert last - first + 1 <= 512 + errors
+    assert spans[0] == 512
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_patrol_under_load(dut):
+    """Under a continuous walk load the patrol takes forced slots, at most one in 65 cycles."""
+    env = FanoutEnv(dut, seed=6)
+    await env.start()
+    rng = env.rng
+    lists = random_lists(rng, range(4), low=60, high=80)
+    _, rows = lists.layout()
+    flips = {row: single_flip(rng, 2) for row in rng.sample(sorted(rows), 6)}
+    pointers = await env.load(lists, flips=flips)
+    env.clear()
+    walks = [random_walk(rng, rng.randrange(4), pointers) for _ in range(120)]
+    for walk in walks:
+        env.send(walk)
+    dut.patrol_interval.value = 1
+    for _ in range(200):
+        await env.cycles(20)
+        if not env.walks:
+            break
+    dut.patrol_interval.value = 0
+    await env.settle()
+    forced = [p for p in env.patrol if p["forced"]]
+    dut._log.info("%d patrol slots under load, %d of them forced", len(env.patrol), len(forced))
+    assert len(forced) >= 10, "the patrol took no forced slots under load"
+    for before, after in zip(env.patrol, env.patrol[1:]):
+        if after["forced"]:
+            assert after["cycle"] - before["cycle"] >= PATROL_WAIT + 1
+    # The walks read the rows before or after the patrol repaired them, and see the same entries either way
+    want_ports = ([], [])
+    for walk in walks:
+        ports, _ = walk_result(walk, env.memory)
+        want_ports[0].extend(ports[0])
+        want_ports[1].extend(ports[1])
+    for port in range(2):
+        assert [strip(u) for u in env.updates[port]] == want_ports[port], f"port {port} updates differ"
+    repaired = [(p["set"], p["row"]) for p in env.patrol if p["write"]]
+    assert set(repaired) <= {(0, row) for row in flips}, f"wrote back {repaired}"
+    assert not env.inhibits
+
+
+async def keep_walking(env, rng, pointers, legs=3):
+    """Keep the walk queue full, so that every patrol slot is a forced one."""
+    while True:
+        while len(env.walks) < 4:
+            env.send(random_walk(rng, rng.randrange(legs), pointers))
+        await RisingEdge(env.dut.clk)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_writeback_after_host_write(dut):
+    """A host write to the other half of a row between the patrol's read and its write-back keeps the host's data."""
+    env = FanoutEnv(dut, seed=7)
+    await env.start()
+    rng = env.rng
+    lists = random_lists(rng, range(3), low=40, high=60)
+    pointers = await env.load(lists)
+    set_index = env.sets - 1
+    for attempt, (target, loaded) in enumerate(((3, False), (40, True))):
+        old = [ENTRY.unpack(d) for d, _ in env.memory.entries(set_index, target)]
+        await env.write_row(set_index, target, host_row(*old), (11,))
+        new = [old[0], random_entry(rng, 1000 + attempt)]
+        env.clear()
+        load = cocotb.start_soon(keep_walking(env, rng, pointers)) if loaded else None
+        dut.patrol_interval.value = 1
+        for _ in range(200_000):
+            await RisingEdge(dut.clk)
+            if (dut.patrol_grant.value == 1 and dut.patrol_write.value == 0 and dut.patrol_set.value == set_index
+                    and dut.patrol_row.value.to_unsigned() == target):
+                break
+        else:
+            raise Watchdog("patrol never read the row")
+        read_at = env.cycle
+        dut.patrol_interval.value = 0
+        rsp = await env.host(HOST_WRITE, TBL_LIST0 + set_index, target, host_row(*new))
+        env.memory.write(set_index, target, host_row(*new))
+        dut._log.info("patrol read row %d at cycle %d, host write taken at %d%s", target, read_at, rsp["taken"],
+                      " under a walk load" if loaded else "")
+        if loaded:
+            # The write-back waits for a forced slot, so the host write lands while it is pending
+            assert rsp["taken"] - read_at > 3, "the host write did not meet a pending write-back"
+            await env.cycles(2 * PATROL_WAIT)
+            load.cancel()
+        await env.settle()
+        await env.cycles(2 * PATROL_WAIT)
+        assert not any(p["write"] and p["row"] == target for p in env.patrol), "write-back after the host write"
+        assert [(r["addr"], r["uncorrectable"]) for r in env.reports if r["place"] >= 2] == [(2 * target, 0)]
+        rsp = await env.host(HOST_READ, TBL_LIST0 + set_index, target)
+        assert rsp["ecc_error"] == 0 and split_row(rsp["rdata"]) == tuple(
+            ENTRY.pack(**e) for e in new), "host data lost"
+        env.clear()
+        await env.host(HOST_READ, TBL_LIST0 + set_index, target)
+        await env.cycles(4)
+        assert not env.reports, "the row is not clean after the host write"
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_swap_walks(dut):
+    """During a swap both lists are walked, each keeping its own set's baskets, errors corrected or skipped."""
+    env = FanoutEnv(dut, seed=8)
+    await env.start()
+    if env.sets == 1:
+        dut._log.info("lean build: no second list set")
+        return
+    rng = env.rng
+    lists0 = random_lists(rng, range(5), low=10, high=30)
+    lists1 = random_lists(rng, range(5), low=10, high=30)
+    _, rows0 = lists0.layout()
+    _, rows1 = lists1.layout(2000)
+    flips0 = {row: single_flip(rng, 2) for row in rng.sample(sorted(rows0), 5)}
+    flips1 = {row: single_flip(rng, 2) for row in rng.sample(sorted(rows1), 5)}
+    bad_row = rng.choice(sorted(set(rows1) - set(flips1)))
+    flips1[bad_row] = (1, 2)
+    pointers0 = await env.load(lists0, 0, flips=flips0)
+    pointers1 = await env.load(lists1, 1, 2000, flips=flips1)
+    set_sel = [rng.getrandbits(1) for _ in range(1024)]
+    dut.set_sel.value = sum(bit << index for index, bit in enumerate(set_sel))
+    dut.swap_active.value = 1
+    await env.cycles(2)
+    env.clear()
+    walks = [random_walk(rng, rng.randrange(5), pointers0, pointers1=pointers1) for _ in range(30)]
+    for walk in walks:
+        env.send(walk)
+    await env.settle()
+    check_walks(env, walks, set_sel=set_sel, swap=True)
+    lost = any(walk["row1"] <= bad_row < walk["row1"] + (walk["count1"] + 1) // 2 for walk in walks)
+    assert bool(env.inhibits) == lost
+    dut.swap_active.value = 0
