@@ -10,6 +10,7 @@ module sng_ram_1rw_tree #(
     input  logic              rst_n,
     input  logic              en,
     input  logic              we,
+    input  logic              clear,
     input  logic [ADDR_W-1:0] addr,
     input  logic [ WIDTH-1:0] wr_data,
     output logic [ WIDTH-1:0] rd_data
@@ -23,6 +24,7 @@ module sng_ram_1rw_tree #(
   // The address, data and write enable load in every cycle, to keep the request's own enable off their path. Only
   // the groups look at them, and only when req_en_q is set.
   logic              req_en_q;
+  logic              req_clear_q;
   logic              req_we_q;
   logic [ADDR_W-1:0] req_addr_q;
   logic [ WIDTH-1:0] req_data_q;
@@ -31,9 +33,10 @@ module sng_ram_1rw_tree #(
   logic              merge_read_q;
 
   always_ff @(posedge clk) begin
-    req_we_q   <= we;
-    req_addr_q <= addr;
-    req_data_q <= wr_data;
+    req_clear_q <= clear;
+    req_we_q    <= we;
+    req_addr_q  <= addr;
+    req_data_q  <= wr_data;
   end
 
   // Track a read through the tree
@@ -65,7 +68,8 @@ module sng_ram_1rw_tree #(
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     logic hit;
 
-    assign hit = req_en_q && (req_addr_q[ADDR_W-1:GROUP_ADDR_W] == GROUP_SEL_W'(group));
+    // A clear writes its address in every group at once
+    assign hit = req_en_q && (req_clear_q || (req_addr_q[ADDR_W-1:GROUP_ADDR_W] == GROUP_SEL_W'(group)));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -148,7 +152,7 @@ module sng_ram_1rw_tree #(
 `else
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // Serve the enabled group, as only one is enabled in a cycle
+  // Serve every enabled group
   always_ff @(posedge clk) begin
     for (int group = 0; group < GROUPS; group++) begin
       if (group_en_q[group]) begin

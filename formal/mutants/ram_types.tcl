@@ -6,8 +6,8 @@ yosys -import
 # parameterized box to the ports of its first size
 set ports {
   sng_ram_1rw {{input clk 1} {input en 1} {input we 1} {input addr A} {input wr_data W} {output rd_data W}}
-  sng_ram_1rw_tree {{input clk 1} {input rst_n 1} {input en 1} {input we 1} {input addr A} {input wr_data W}
-    {output rd_data W}}
+  sng_ram_1rw_tree {{input clk 1} {input rst_n 1} {input en 1} {input we 1} {input clear 1} {input addr A}
+    {input wr_data W} {output rd_data W}}
   sng_ram_1r1w {{input clk 1} {input rd_en 1} {input rd_addr A} {output rd_data W} {input wr_en 1}
     {input wr_addr A} {input wr_data W}}
 }

@@ -42,6 +42,7 @@ module sng_ram_1rw_tree #(
     input  logic              rst_n,
     input  logic              en,
     input  logic              we,
+    input  logic              clear,
     input  logic [ADDR_W-1:0] addr,
     input  logic [ WIDTH-1:0] wr_data,
     output logic [ WIDTH-1:0] rd_data
