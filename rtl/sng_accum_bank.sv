@@ -253,6 +253,7 @@ module sng_accum_bank
   logic                                          capture_hit;
   logic                                          check_hit;
   logic                                          mismatch;
+  logic                                          rebuild;
 
   assign pass_match  = capturing_q && (p1_op.basket == pass_basket_q);
   assign capture_hit = pass_match && p1_op.mark.valid && (p1_op.mark.pass == pass_q);
@@ -313,7 +314,8 @@ module sng_accum_bank
       .pending_out   (next_pending),
       .rebuilding_out(next_rebuilding),
       .capture_out   (next_capture),
-      .mismatch      (mismatch)
+      .mismatch      (mismatch),
+      .rebuild       (rebuild)
   );
 
   always_ff @(posedge clk) begin
@@ -327,6 +329,11 @@ module sng_accum_bank
       if (p1_valid && advance) begin
         slot_mask[p1_row]  <= next_mask;
         rebuilding[p1_row] <= next_rebuilding;
+      end
+
+      // Mark every basket when the host clears the uncorrectable status, over a check applied in the same cycle
+      if (ecc_ctl.rebuild_all) begin
+        rebuilding <= '1;
       end
     end
   end
@@ -403,17 +410,19 @@ module sng_accum_bank
       p2.fix          <= (p1_op.op == OP_OPEN) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_ABORT);
       p2.fix_op       <= p1_fix_op;
       p2.mismatch     <= (p1_op.op == OP_CHECK) && mismatch;
+      p2.rebuild      <= ((p1_op.op == OP_CHECK) && rebuild) || ((p1_op.op == OP_OPEN) && next_rebuilding);
       p2.kind         <= p1_op.kind;
       p2.basket       <= p1_op.basket;
       p2.order        <= p1_op.order;
       p2.row          <= next_row;
       p2.slot_mask    <= next_mask;
       p2.slot_pending <= next_pending;
-      p2.rebuilding   <= next_rebuilding;
+      p2.rebuilding   <= next_rebuilding || ecc_ctl.rebuild_all;
     end else begin
       // Clear a slot released while the resolver holds off the evaluation, as in the rows
       p2.slot_mask    <= p2.slot_mask & ~ctl.slot_release;
       p2.slot_pending <= p2.slot_pending & ~ctl.slot_release;
+      p2.rebuilding   <= p2.rebuilding || ecc_ctl.rebuild_all;
     end
   end
 
@@ -469,6 +478,7 @@ module sng_accum_bank
   assign fix.done_valid    = p2_valid && p2.fix && advance;
   assign fix.done.op       = p2.fix_op;
   assign fix.done.mismatch = p2.mismatch;
+  assign fix.done.rebuild  = p2.rebuild;
 
   // Work held per epoch
   always_comb begin

@@ -20,7 +20,8 @@ module sng_accum_update
     output logic     [SLOTS-1:0] pending_out,
     output logic                 rebuilding_out,
     output capture_t             capture_out,
-    output logic                 mismatch
+    output logic                 mismatch,
+    output logic                 rebuild
 );
 
   typedef logic [ACC_W-1:0] word_t;
@@ -150,11 +151,14 @@ module sng_accum_update
     end
   end
 
+  // Rebuild a swapped or rebuilding basket
+  assign rebuild = op.swap || rebuilding_in;
+
   // Compare the row with the recomputed values plus the capture row, the capture row counting only when the
   // check belongs to the open pass
   capture_t             held_zero;
   acc_row_t             corrected;
-  logic     [SLOTS-1:0] swap_mask;
+  logic     [SLOTS-1:0] rebuild_mask;
   logic     [SLOTS-1:0] read_dropped;
   logic                 etf_equal;
 
@@ -197,13 +201,13 @@ module sng_accum_update
       corrected.etf_raw_ask    = op.etf_raw_ask;
     end
 
-    // A swap sets the counts from the reads plus the pass's own count changes
+    // A rebuild sets the counts from the reads plus the pass's own count changes
     corrected.slot_count = row_in.slot_count;
-    swap_mask            = mask_in;
-    if (op.swap) begin
+    rebuild_mask            = mask_in;
+    if (rebuild) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         corrected.slot_count[slot] = (read_dropped[slot] ? '0 : op.slot_count[slot]) + held.slot_change[slot];
-        swap_mask[slot] = mask_in[slot] || (corrected.slot_count[slot] != '0);
+        rebuild_mask[slot] = mask_in[slot] || (corrected.slot_count[slot] != '0);
       end
     end
   end
@@ -264,8 +268,8 @@ module sng_accum_update
       // for the compare.
       OP_CHECK: begin
         row_out = corrected;
-        if (op.swap) begin
-          mask_out       = swap_mask;
+        if (rebuild) begin
+          mask_out       = rebuild_mask;
           rebuilding_out = 1'b0;
         end
       end

@@ -61,6 +61,7 @@ package sng_bank_pkg;
     logic                fix;
     fix_op_e             fix_op;
     logic                mismatch;
+    logic                rebuild;
     upd_kind_e           kind;
     logic [BASKET_W-1:0] basket;
     order_t              order;

@@ -468,10 +468,12 @@ package sng_pkg;
     logic [SLOTS-1:0][SLOT_CNT_W-1:0] slot_count;
   } fix_t;
 
-  // Bank answer, one per command once it has been applied
+  // Bank answer, one per command once it has been applied. Rebuild is set on an open of a rebuilding basket and on a
+  // check that rebuilt the row.
   typedef struct packed {
     fix_op_e op;
     logic    mismatch;
+    logic    rebuild;
   } fix_done_t;
 
   // Leg view returned by a scrub read: the newest values, speculative ones included

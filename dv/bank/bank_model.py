@@ -156,10 +156,10 @@ class BankModel:
             self.capture = Capture()
             if cmd.get("swap", 0):
                 row.rebuilding = True
-            return None, {"op": op, "mismatch": 0}
+            return None, {"op": op, "mismatch": 0, "rebuild": int(row.rebuilding)}
         if op == FIX_ABORT:
             self.capturing = False
-            return None, {"op": op, "mismatch": 0}
+            return None, {"op": op, "mismatch": 0, "rebuild": 0}
         assert op == FIX_CHECK, f"unknown pass command {op}"
         dropped = 0
         if self.capturing and cmd["basket"] == self.pass_basket and cmd["pass"] == self.pass_number:
@@ -178,7 +178,8 @@ class BankModel:
                           to_unsigned(cmd["etf_raw_bid"], 32), to_unsigned(cmd["etf_raw_ask"], 32))
         mismatch = (row.nav_bid, row.nav_ask, row.coverage, row.bad_critical, row.etf()) != \
             (target_bid, target_ask, target_coverage, target_critical, target_etf)
-        swap = cmd.get("swap", 0)
+        # A swap's check and any check of a rebuilding basket rebuild the row
+        swap = cmd.get("swap", 0) or row.rebuilding
         if mismatch or swap:
             row.nav_bid, row.nav_ask = target_bid, target_ask
             row.coverage, row.bad_critical = target_coverage, target_critical
@@ -194,7 +195,12 @@ class BankModel:
             row.rebuilding = False
         self.capturing = False
         order = {"spec": 0, "slot": 0, "epoch": epoch, "tag": 0}
-        return row.evaluation(UPD_FIX, cmd["basket"], order), {"op": op, "mismatch": int(mismatch)}
+        return row.evaluation(UPD_FIX, cmd["basket"], order), {"op": op, "mismatch": int(mismatch),
+                                                                "rebuild": int(bool(swap))}
+
+    def rebuild_all(self):
+        for row in self.rows:
+            row.rebuilding = True
 
     def background(self, req):
         """Apply one background request and return the response it must give."""

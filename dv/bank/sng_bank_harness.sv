@@ -27,6 +27,7 @@ module sng_bank_harness
     output logic [    $bits(eval_t)-1:0] eval_data,
     input  logic                         eval_ready,
     output logic [           EPOCHS-1:0] busy,
+    input  logic                         rebuild_all,
     output logic                         init_done
 );
 
@@ -93,7 +94,7 @@ module sng_bank_harness
   );
 
   assign ecc_ctl.inhibit     = 1'b0;
-  assign ecc_ctl.rebuild_all = 1'b0;
+  assign ecc_ctl.rebuild_all = rebuild_all;
 
   sng_accum_bank #(
       .BANK(BANK)

@@ -92,6 +92,7 @@ class BankBench:
             channel.valid.value = 0
         dut.eval_ready.value = 1
         dut.slot_release.value = 0
+        dut.rebuild_all.value = 0
         # Every slot is in use, which the bank's checker needs for updates that count for a slot
         dut.slot_state.value = sum(SLOT_SPEC << (2 * slot) for slot in range(SLOTS))
         dut.epoch.value = self.epoch
@@ -1191,4 +1192,103 @@ async def test_release_during_update_burst(dut):
         bench.release_request = (1 << slot) | (1 << kept) | 1 | (1 << 5)
         await bench.drain(f"round {rnd}: final release")
     await bench.read_all("final read")
+    bench.running = False
+
+
+async def pulse_rebuild_all(bench):
+    """Mark every basket rebuilding while the bank is idle, as the register block does when the host clears the
+    uncorrectable status."""
+    dut = bench.dut
+    await bench.drain("before the rebuild pulse")
+    dut.rebuild_all.value = 1
+    await RisingEdge(dut.clk)
+    dut.rebuild_all.value = 0
+    bench.model.rebuild_all()
+    await RisingEdge(dut.clk)
+    log(dut, "every basket marked rebuilding")
+
+
+@cocotb.test()
+async def test_rebuild_all(dut):
+    """Clearing the uncorrectable status marks every basket rebuilding. A pass over a rebuilding basket rebuilds it
+    whether or not the row matches, an aborted one leaves it rebuilding, and a row initialization ends it."""
+    bench = await start(dut, 71)
+    rng = bench.rng
+    for row in range(ROWS):
+        bench.upd.queue.append(random_update(rng, basket_of(row), big=False))
+    await bench.drain("rows filled")
+    await pulse_rebuild_all(bench)
+    await bench.read_all("every row rebuilding")
+    assert all(row.rebuilding for row in bench.model.rows)
+
+    # Rebuild with matching values: the check writes anyway, sets the counts and clears rebuilding
+    matching, changed, aborted, initialized = basket_of(2), basket_of(5), basket_of(9), basket_of(11)
+    for number, (basket, mismatch) in enumerate(((matching, False), (changed, True))):
+        bench.fix.queue.append(open_pass(basket, number))
+        for _ in range(4):
+            bench.upd.queue.append(random_update(rng, basket, kind=UPD_TICK, spec=True, slot=3, big=False,
+                                                 mark=marked(number)))
+        await bench.drain(f"rebuild {number}: open and marked updates")
+        values = copy.deepcopy(bench.model.rows[basket // BANKS])
+        if mismatch:
+            values.nav_bid = to_unsigned(values.nav_bid + 12345, ACC_BITS)
+        counts = [0, 1, 0, 2, 0, 0, 0, 0]
+        bench.fix.queue.append(check_pass(basket, number, values, counts=counts))
+        await bench.drain(f"rebuild {number}: check")
+        answers = check_answers(bench)
+        assert answers[-1]["rebuild"] == 1, f"rebuild {number}: the check was not answered as a rebuild"
+        row = bench.model.rows[basket // BANKS]
+        assert not row.rebuilding and row.mask & 0b1010 == 0b1010, f"rebuild {number}: mask {row.mask:08b}"
+
+    # An aborted pass leaves its basket rebuilding
+    bench.fix.queue.append(open_pass(aborted, 7))
+    bench.fix.queue.append(abort_pass(aborted, 7))
+    await bench.drain("aborted rebuild")
+    assert bench.dones[-2]["rebuild"] == 1 and bench.dones[-1]["rebuild"] == 0
+
+    # A row initialization with rebuilding clear ends it
+    bench.bg.queue.append({"op": BG_INIT, "row": initialized // BANKS, "cash": 77, "bad_critical": 1,
+                           "rebuilding": 0})
+    await bench.drain("row initialized")
+
+    # An ordinary pass over a rebuilt basket is a plain check again
+    bench.fix.queue.append(open_pass(matching, 9))
+    values = copy.deepcopy(bench.model.rows[matching // BANKS])
+    bench.fix.queue.append(check_pass(matching, 9, values))
+    await bench.drain("ordinary check")
+    answers = check_answers(bench)
+    assert answers[-1] == {"op": FIX_CHECK, "mismatch": 0, "rebuild": 0}, f"ordinary check answered {answers[-1]}"
+    await bench.read_all("final read")
+    rebuilding = [row for row in range(ROWS) if bench.model.rows[row].rebuilding]
+    assert aborted // BANKS in rebuilding and matching // BANKS not in rebuilding
+    assert initialized // BANKS not in rebuilding and changed // BANKS not in rebuilding
+    log(dut, f"rows still rebuilding: {len(rebuilding)} of {ROWS}")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_rebuild_all_under_traffic(dut):
+    """After the rebuild pulse a rebuild pass runs among updates of other baskets under resolver backpressure, and
+    every evaluation shows its basket rebuilding until the basket's own rebuild."""
+    bench = await start(dut, 73)
+    rng = bench.rng
+    for row in range(ROWS):
+        bench.upd.queue.append(random_update(rng, basket_of(row), big=False))
+    await bench.drain("rows filled")
+    await pulse_rebuild_all(bench)
+    bench.eval_ready_rate = 0.7
+    target = basket_of(6)
+    bench.fix.queue.append(open_pass(target, 4))
+    for _ in range(40):
+        basket = basket_of(rng.randrange(ROWS))
+        mark = marked(4) if basket == target else None
+        bench.upd.queue.append(random_update(rng, basket, big=False, mark=mark))
+    bench.fix.queue.append(lambda: check_pass(target, 4, copy.deepcopy(bench.model.rows[target // BANKS])))
+    for _ in range(20):
+        bench.upd.queue.append(random_update(rng, basket_of(rng.randrange(ROWS)), big=False))
+    await bench.drain("traffic with a rebuild")
+    bench.eval_ready_rate = 1.0
+    await bench.read_all("final read")
+    assert not bench.model.rows[target // BANKS].rebuilding
+    assert sum(row.rebuilding for row in bench.model.rows) == ROWS - 1
     bench.running = False

@@ -29,7 +29,9 @@ module sng_accum_bank_chk
     input logic                       bg_rsp_valid,
     input logic                       eval_valid,
     input logic                       eval_ready,
-    input eval_t                      eval
+    input eval_t                      eval,
+    input logic                       rebuild_all,
+    input logic        [BANK_ROWS-1:0] rebuilding
 );
 
   localparam int unsigned DEPTH = 4;
@@ -244,6 +246,17 @@ module sng_accum_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (upd_take || fix_take || bg_take) |-> init_done);
 
+  // Clearing the uncorrectable status marks every basket, and a rebuild answers only an open or a check
+  a_rebuild_all :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_all |=> &rebuilding);
+
+  a_rebuild_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fix_done_valid && fix_done.rebuild |-> fix_done.op != FIX_ABORT);
+
+  a_rebuild_evaluated :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_all |=> !eval_valid || eval.rebuilding);
+
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({upd_take, fix_take, bg_take}));
 
@@ -275,5 +288,7 @@ bind sng_accum_bank sng_accum_bank_chk #(
     .bg_rsp_valid(bg.rsp_valid),
     .eval_valid(eval_out.valid),
     .eval_ready(eval_out.ready),
-    .eval(eval)
+    .eval(eval),
+    .rebuild_all(ecc_ctl.rebuild_all),
+    .rebuilding(rebuilding)
 );

@@ -7,7 +7,9 @@ module sng_accum_bank_cov #(
     input logic rst_n,
     input logic apply,
     input logic newer_hit,
-    input logic older_hit
+    input logic older_hit,
+    input logic rebuild_all,
+    input logic rebuild_check
 );
 
   typedef enum int unsigned {
@@ -40,6 +42,13 @@ module sng_accum_bank_cov #(
     end
   end
 
+  // Rebuild of every basket, and a rebuild outside a swap
+  c_rebuild_all :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuild_all);
+
+  c_rebuild_check :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuild_check);
+
 endmodule
 
 bind sng_accum_bank sng_accum_bank_cov #(
@@ -49,5 +58,7 @@ bind sng_accum_bank sng_accum_bank_cov #(
     .rst_n    (rst_n),
     .apply    (p1_valid && advance),
     .newer_hit(p2_valid && (basket_row(p2.basket) == p1_row)),
-    .older_hit(p3_valid && (p3_row == p1_row))
+    .older_hit(p3_valid && (p3_row == p1_row)),
+    .rebuild_all(ecc_ctl.rebuild_all),
+    .rebuild_check(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_CHECK) && !p1_op.swap && rebuild)
 );
