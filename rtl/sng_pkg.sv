@@ -471,9 +471,9 @@ package sng_pkg;
   // Bank answer, one per command once it has been applied. Rebuild is set on an open of a rebuilding basket and on a
   // check that rebuilt the row.
   typedef struct packed {
+    logic    rebuild;
     fix_op_e op;
     logic    mismatch;
-    logic    rebuild;
   } fix_done_t;
 
   // Leg view returned by a scrub read: the newest values, speculative ones included

@@ -15,6 +15,7 @@ module sng_scrub_dot
     output logic         [SCRUB_ADDR_W-1:0] list_rd_addr,
     input  logic                            list_rd_grant,
     input  scrub_entry_t                    list_rd_data,
+    input  logic                            list_rd_bad,
     output logic         [      SLICES-1:0] leg_req_valid,
     output logic         [       LEG_W-1:0] leg_req_leg,
     input  logic         [      SLICES-1:0] leg_req_ready,
@@ -23,6 +24,8 @@ module sng_scrub_dot
     input  logic         [       SLOTS-1:0] slot_clear,
     output logic                            done,
     output logic                            order_error,
+    output logic                            entry_error,
+    output logic                            leg_error,
     output scrub_sum_t                      result
 );
 
@@ -86,10 +89,12 @@ module sng_scrub_dot
   logic         [  FETCH_PTR_W-1:0] fetch_wr_q;
   logic         [  FETCH_PTR_W-1:0] fetch_rd_q;
   scrub_entry_t                     fetch_q          [FETCH_DEPTH];
+  logic         [  FETCH_DEPTH-1:0] fetch_bad_q;
   logic                             fetch_pop;
   logic                             offered_q;
   scrub_entry_t                     head;
   logic                             head_valid;
+  logic                             head_bad;
   logic         [      SLICE_W-1:0] head_slice;
   logic         [        LEG_W-1:0] head_leg;
 
@@ -142,11 +147,13 @@ module sng_scrub_dot
       list_rd_addr <= list_rd_addr + 1'b1;
     end
     if (fetch_arrive) begin
-      fetch_q[fetch_wr_q] <= list_rd_data;
+      fetch_q[fetch_wr_q]     <= list_rd_data;
+      fetch_bad_q[fetch_wr_q] <= list_rd_bad;
     end
   end
 
   assign head       = fetch_q[fetch_rd_q];
+  assign head_bad   = fetch_bad_q[fetch_rd_q];
   // A read offered to a slice stays offered until taken, even once the recompute is stopping
   assign head_valid = (state_q == DOT_RUN) && (!stopping_q || offered_q) && (fetch_count_q != '0);
   assign head_slice = head.leg[GLEG_W-1:LEG_W];
@@ -156,25 +163,46 @@ module sng_scrub_dot
   logic [GLEG_W-1:0] last_key_q;
   logic              have_last_q;
   logic              out_of_order;
+  logic              head_stop;
+  logic              leg_bad;
 
   assign out_of_order = (32'(head_leg) >= LEGS_PER_SLICE) || (have_last_q && (head.leg <= last_key_q));
+  assign head_stop    = head_bad || out_of_order;
+
+  always_comb begin
+    leg_bad = 1'b0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      leg_bad = leg_bad || (leg_rsp_valid[slice] && leg_rsp[slice].ecc_bad);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       have_last_q <= 1'b0;
       stopping_q  <= 1'b0;
       order_error <= 1'b0;
+      entry_error <= 1'b0;
+      leg_error   <= 1'b0;
     end else if (begin_run) begin
       have_last_q <= 1'b0;
       stopping_q  <= 1'b0;
       order_error <= 1'b0;
+      entry_error <= 1'b0;
+      leg_error   <= 1'b0;
     end else begin
       if (fetch_pop) begin
         have_last_q <= 1'b1;
       end
-      if (head_valid && out_of_order) begin
+      if (head_valid && head_bad) begin
+        stopping_q  <= 1'b1;
+        entry_error <= 1'b1;
+      end else if (head_valid && out_of_order) begin
         stopping_q  <= 1'b1;
         order_error <= 1'b1;
+      end
+      if ((state_q == DOT_RUN) && leg_bad) begin
+        stopping_q <= 1'b1;
+        leg_error  <= 1'b1;
       end
       if ((state_q == DOT_RUN) && stop) begin
         stopping_q <= 1'b1;
@@ -211,7 +239,7 @@ module sng_scrub_dot
   end
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
-    assign leg_req_valid[slice] = rst_n && head_valid && !out_of_order &&
+    assign leg_req_valid[slice] = rst_n && head_valid && !head_stop &&
         (head_slice == SLICE_W'(slice)) && (32'(held_q[slice]) < ROB_DEPTH);
     assign push[slice] = leg_req_valid[slice] && leg_req_ready[slice];
     assign slice_empty[slice] = held_q[slice] == '0;

@@ -26,15 +26,18 @@ module sng_scrubber
 
   localparam int unsigned WEIGHT_SETS = 2;
   localparam int unsigned SETS = SHADOW_EN ? WEIGHT_SETS : 1;
-  localparam int unsigned ENTRY_W = $bits(scrub_entry_t);
-  localparam int unsigned BASKET_WORD_W = $bits(scrub_basket_t);
+  localparam int unsigned ENTRY_W = SCRUB_ENTRY_CODE_W;
+  localparam int unsigned BASKET_WORD_W = SCRUB_BASKET_CODE_W;
   localparam int unsigned HOST_SET_BIT = BASKET_W;
   localparam int unsigned INTERVAL_W = 16;
+  localparam int unsigned SWEEP_W = $clog2(SCRUB_ENTRIES / LIST_GROUPS);
+  localparam int unsigned PATROL_WAIT_W = $clog2(PATROL_WAIT + 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_WORD,
     ST_WORD_DATA,
+    ST_OPEN,
     ST_SEND,
     ST_WAIT,
     ST_SUM,
@@ -95,8 +98,10 @@ module sng_scrubber
     assign host_basket_use[set] = host_take && !host_error && host_is_basket && (32'(host_set) == set);
   end
 
-  // Clear the basket tables after reset
-  logic [BASKET_W-1:0] sweep_q;
+  // Clear the lists and basket words after reset
+  // Every list group takes the same address in one cycle, so both sets are swept in a group's depth of cycles. The
+  // basket words wrap around and are written twice.
+  logic [SWEEP_W-1:0] sweep_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,7 +109,7 @@ module sng_scrubber
       init_done <= 1'b0;
     end else if (!init_done) begin
       sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == BASKET_W'(BASKETS - 1)) begin
+      if (sweep_q == '1) begin
         init_done <= 1'b1;
       end
     end
@@ -134,10 +139,14 @@ module sng_scrubber
   logic          [SCRUB_ADDR_W-1:0] dot_list_addr;
   logic                             dot_list_grant;
   scrub_entry_t                     dot_list_data;
+  logic                             dot_list_bad;
   logic                             dot_done;
   logic                             dot_order_error;
+  logic                             dot_entry_error;
+  logic                             dot_leg_error;
   scrub_sum_t                       sum;
   scrub_basket_t                    basket_word_q;
+  logic                             word_bad_q;
   logic          [             0:0] set_q;
   logic          [      SLICES-1:0] leg_req_valid;
   logic          [       LEG_W-1:0] leg_req_leg;
@@ -157,6 +166,7 @@ module sng_scrubber
       .list_rd_addr (dot_list_addr),
       .list_rd_grant(dot_list_grant),
       .list_rd_data (dot_list_data),
+      .list_rd_bad  (dot_list_bad),
       .leg_req_valid(leg_req_valid),
       .leg_req_leg  (leg_req_leg),
       .leg_req_ready(leg_req_ready),
@@ -165,17 +175,108 @@ module sng_scrubber
       .slot_clear   (slot_clear),
       .done         (dot_done),
       .order_error  (dot_order_error),
+      .entry_error  (dot_entry_error),
+      .leg_error    (dot_leg_error),
       .result       (sum)
   );
 
-  // Share the weight-set memories, host first
+  // Encode host writes, flipping the bits that ECC_INJECT armed
+  function automatic logic [BASKET_WORD_W-1:0] flip_mask(input ecc_flip_t flip, input int unsigned width);
+    logic [BASKET_WORD_W-1:0] mask;
+    for (int unsigned index = 0; index < BASKET_WORD_W; index++) begin
+      mask[index] = flip.valid && (index < width) &&
+          ((32'(flip.bit0) == index) != (flip.two && (32'(flip.bit1) == index)));
+    end
+    return mask;
+  endfunction
+
+  logic [      ENTRY_W-1:0] host_list_code;
+  logic [BASKET_WORD_W-1:0] host_basket_code;
+  logic [      ENTRY_W-1:0] host_list_plain;
+  logic [BASKET_WORD_W-1:0] host_basket_plain;
+
+  sng_secded_enc #(
+      .DATA_W(SCRUB_ENTRY_W)
+  ) u_list_enc (
+      .data(host_req.wdata[SCRUB_ENTRY_W-1:0]),
+      .code(host_list_plain)
+  );
+
+  sng_secded_enc #(
+      .DATA_W(SCRUB_BASKET_W)
+  ) u_basket_enc (
+      .data(host_req.wdata[SCRUB_BASKET_W-1:0]),
+      .code(host_basket_plain)
+  );
+
+  assign host_list_code   = host_list_plain ^ flip_mask(host_req.flip, ENTRY_W)[ENTRY_W-1:0];
+  assign host_basket_code = host_basket_plain ^ flip_mask(host_req.flip, BASKET_WORD_W);
+
+  // Patrol every list entry and basket word of both sets
+  typedef enum logic [1:0] {
+    PATROL_IDLE,
+    PATROL_READ,
+    PATROL_ANSWER,
+    PATROL_WRITE
+  } patrol_e;
+
+  patrol_e                            patrol_q;
+  logic             [ INTERVAL_W-1:0] patrol_timer_q;
+  logic                               patrol_due_q;
+  logic             [PATROL_WAIT_W-1:0] patrol_wait_q;
+  logic                               patrol_basket_q;
+  logic             [            0:0] patrol_set_q;
+  logic             [SCRUB_ADDR_W-1:0] patrol_addr_q;
+  logic             [BASKET_WORD_W-1:0] patrol_code_q;
+  logic                               patrol_dirty_q;
+  logic                               patrol_want;
+  logic                               patrol_force;
+  logic                               patrol_free;
+  logic                               patrol_issue;
+  logic                               patrol_writing;
+  logic                               patrol_arrive;
+  logic                               patrol_corrected;
+  logic             [BASKET_WORD_W-1:0] patrol_fixed;
+  logic                               patrol_host_write;
+  logic                               patrol_last_addr;
+
+  assign patrol_want    = (patrol_q == PATROL_READ) || (patrol_q == PATROL_WRITE);
+  assign patrol_force   = patrol_want && (patrol_wait_q == PATROL_WAIT_W'(PATROL_WAIT));
+  assign patrol_writing = patrol_q == PATROL_WRITE;
+
+  // Share the weight-set memories: the sweep, a forced patrol cycle, the host, the pass, then a free patrol cycle
+  // Nothing reads set 1 in the lean build
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WEIGHT_SETS-1:0][      ENTRY_W-1:0] list_rd_data;
   logic [WEIGHT_SETS-1:0][BASKET_WORD_W-1:0] basket_rd_data;
+  logic [WEIGHT_SETS-1:0]                    list_patrol;
+  logic [WEIGHT_SETS-1:0]                    list_pass;
+  logic [WEIGHT_SETS-1:0]                    basket_patrol;
+  logic [WEIGHT_SETS-1:0]                    basket_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                      basket_read;
   logic                                      basket_grant;
 
-  assign dot_list_grant = dot_list_valid && !host_list_use[set_q];
-  assign basket_grant   = basket_read && !host_basket_use[set_q];
+  assign dot_list_grant = dot_list_valid && !host_list_use[set_q] && !patrol_force;
+  assign basket_grant   = basket_read && !host_basket_use[set_q] && !patrol_force;
+
+  always_comb begin
+    if (patrol_basket_q) begin
+      patrol_free = !host_basket_use[patrol_set_q] && !(basket_read && (set_q == patrol_set_q));
+    end else begin
+      patrol_free = !host_list_use[patrol_set_q] && !(dot_list_valid && (set_q == patrol_set_q));
+    end
+  end
+
+  assign patrol_issue = init_done && patrol_want && (patrol_free || patrol_force) &&
+      !(patrol_writing && patrol_dirty_q);
+
+  for (genvar set = 0; set < WEIGHT_SETS; set++) begin : g_port_use
+    assign list_patrol[set]   = patrol_issue && !patrol_basket_q && (32'(patrol_set_q) == set);
+    assign basket_patrol[set] = patrol_issue && patrol_basket_q && (32'(patrol_set_q) == set);
+    assign list_pass[set]     = dot_list_grant && (32'(set_q) == set);
+    assign basket_pass[set]   = basket_grant && (32'(set_q) == set);
+  end
 
   // Read set 1 as zero when it is not built
   for (genvar set = SETS; set < WEIGHT_SETS; set++) begin : g_unbuilt
@@ -185,14 +286,31 @@ module sng_scrubber
 
   for (genvar set = 0; set < SETS; set++) begin : g_set
     logic                     list_en;
+    logic                     list_we;
     logic [ SCRUB_ADDR_W-1:0] list_addr;
+    logic [      ENTRY_W-1:0] list_wr_data;
     logic                     basket_en;
     logic                     basket_we;
     logic [     BASKET_W-1:0] basket_addr;
     logic [BASKET_WORD_W-1:0] basket_wr_data;
 
-    assign list_en   = host_list_use[set] || (dot_list_grant && (32'(set_q) == set));
-    assign list_addr = host_list_use[set] ? host_req.addr[SCRUB_ADDR_W-1:0] : dot_list_addr;
+    always_comb begin
+      list_en      = 1'b1;
+      list_we      = 1'b1;
+      list_addr    = SCRUB_ADDR_W'(sweep_q);
+      list_wr_data = '0;
+      if (init_done) begin
+        list_en   = host_list_use[set] || list_patrol[set] || list_pass[set];
+        list_we   = (host_list_use[set] && host_write) || (list_patrol[set] && patrol_writing);
+        list_addr = dot_list_addr;
+        if (host_list_use[set]) begin
+          list_addr = host_req.addr[SCRUB_ADDR_W-1:0];
+        end else if (list_patrol[set]) begin
+          list_addr = patrol_addr_q;
+        end
+        list_wr_data = host_list_use[set] ? host_list_code : patrol_code_q[ENTRY_W-1:0];
+      end
+    end
 
     sng_ram_1rw_tree #(
         .DEPTH (SCRUB_ENTRIES),
@@ -202,22 +320,28 @@ module sng_scrubber
         .clk    (clk),
         .rst_n  (rst_n),
         .en     (list_en),
-        .we     (host_list_use[set] && host_write),
+        .we     (list_we),
+        .clear  (!init_done),
         .addr   (list_addr),
-        .wr_data(host_req.wdata[ENTRY_W-1:0]),
+        .wr_data(list_wr_data),
         .rd_data(list_rd_data[set])
     );
 
     always_comb begin
       basket_en      = 1'b1;
       basket_we      = 1'b1;
-      basket_addr    = sweep_q;
+      basket_addr    = sweep_q[BASKET_W-1:0];
       basket_wr_data = '0;
       if (init_done) begin
-        basket_en      = host_basket_use[set] || (basket_grant && (32'(set_q) == set));
-        basket_we      = host_basket_use[set] && host_write;
-        basket_addr    = host_basket_use[set] ? host_req.addr[BASKET_W-1:0] : basket_q;
-        basket_wr_data = host_req.wdata[BASKET_WORD_W-1:0];
+        basket_en   = host_basket_use[set] || basket_patrol[set] || basket_pass[set];
+        basket_we   = (host_basket_use[set] && host_write) || (basket_patrol[set] && patrol_writing);
+        basket_addr = basket_q;
+        if (host_basket_use[set]) begin
+          basket_addr = host_req.addr[BASKET_W-1:0];
+        end else if (basket_patrol[set]) begin
+          basket_addr = patrol_addr_q[BASKET_W-1:0];
+        end
+        basket_wr_data = host_basket_use[set] ? host_basket_code : patrol_code_q;
       end
     end
 
@@ -234,7 +358,243 @@ module sng_scrubber
     );
   end
 
-  assign dot_list_data = scrub_entry_t'(list_rd_data[set_q]);
+  // Follow each read to its word and decode it
+  typedef enum logic [1:0] {
+    READER_PASS,
+    READER_PATROL,
+    READER_HOST
+  } reader_e;
+
+  typedef struct packed {
+    logic                    valid;
+    reader_e                 reader;
+    logic [SCRUB_ADDR_W-1:0] addr;
+  } read_track_t;
+
+  read_track_t  [WEIGHT_SETS-1:0][LIST_LATENCY-1:0] list_track_q;
+  read_track_t  [WEIGHT_SETS-1:0]                   basket_track_q;
+  read_track_t  [WEIGHT_SETS-1:0]                   list_arrive;
+  scrub_entry_t [WEIGHT_SETS-1:0]                   list_dec_data;
+  logic         [WEIGHT_SETS-1:0][      ENTRY_W-1:0] list_dec_code;
+  logic         [WEIGHT_SETS-1:0]                   list_dec_corrected;
+  logic         [WEIGHT_SETS-1:0]                   list_dec_bad;
+  logic         [WEIGHT_SETS-1:0][SCRUB_BASKET_W-1:0] basket_dec_data;
+  logic         [WEIGHT_SETS-1:0][BASKET_WORD_W-1:0] basket_dec_code;
+  logic         [WEIGHT_SETS-1:0]                   basket_dec_corrected;
+  logic         [WEIGHT_SETS-1:0]                   basket_dec_bad;
+  ecc_report_t  [ECC_REPORTS-1:0]                   report_q;
+
+  for (genvar set = SETS; set < WEIGHT_SETS; set++) begin : g_unbuilt_read
+    assign list_track_q[set]         = '0;
+    assign basket_track_q[set]       = '0;
+    assign list_dec_data[set]        = '0;
+    assign list_dec_code[set]        = '0;
+    assign list_dec_corrected[set]   = 1'b0;
+    assign list_dec_bad[set]         = 1'b0;
+    assign basket_dec_data[set]      = '0;
+    assign basket_dec_code[set]      = '0;
+    assign basket_dec_corrected[set] = 1'b0;
+    assign basket_dec_bad[set]       = 1'b0;
+  end
+
+  for (genvar set = 0; set < SETS; set++) begin : g_read
+    read_track_t list_issue;
+    read_track_t basket_issue;
+
+    always_comb begin
+      list_issue       = '0;
+      list_issue.valid = init_done && !((host_list_use[set] && host_write) || (list_patrol[set] && patrol_writing));
+      list_issue.valid = list_issue.valid && (host_list_use[set] || list_patrol[set] || list_pass[set]);
+      list_issue.reader = READER_PASS;
+      list_issue.addr   = dot_list_addr;
+      if (host_list_use[set]) begin
+        list_issue.reader = READER_HOST;
+        list_issue.addr   = host_req.addr[SCRUB_ADDR_W-1:0];
+      end else if (list_patrol[set]) begin
+        list_issue.reader = READER_PATROL;
+        list_issue.addr   = patrol_addr_q;
+      end
+
+      basket_issue = '0;
+      basket_issue.valid = init_done &&
+          !((host_basket_use[set] && host_write) || (basket_patrol[set] && patrol_writing));
+      basket_issue.valid = basket_issue.valid && (host_basket_use[set] || basket_patrol[set] || basket_pass[set]);
+      basket_issue.reader = READER_PASS;
+      basket_issue.addr   = SCRUB_ADDR_W'(basket_q);
+      if (host_basket_use[set]) begin
+        basket_issue.reader = READER_HOST;
+        basket_issue.addr   = SCRUB_ADDR_W'(host_req.addr[BASKET_W-1:0]);
+      end else if (basket_patrol[set]) begin
+        basket_issue.reader = READER_PATROL;
+        basket_issue.addr   = SCRUB_ADDR_W'(patrol_addr_q[BASKET_W-1:0]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        list_track_q[set]   <= '0;
+        basket_track_q[set] <= '0;
+      end else begin
+        list_track_q[set]   <= {list_track_q[set][LIST_LATENCY-2:0], list_issue};
+        basket_track_q[set] <= basket_issue;
+      end
+    end
+
+    sng_secded_dec #(
+        .DATA_W(SCRUB_ENTRY_W)
+    ) u_list_dec (
+        .code         (list_rd_data[set]),
+        .data         (list_dec_data[set]),
+        .code_fixed   (list_dec_code[set]),
+        .corrected    (list_dec_corrected[set]),
+        .uncorrectable(list_dec_bad[set])
+    );
+
+    sng_secded_dec #(
+        .DATA_W(SCRUB_BASKET_W)
+    ) u_basket_dec (
+        .code         (basket_rd_data[set]),
+        .data         (basket_dec_data[set]),
+        .code_fixed   (basket_dec_code[set]),
+        .corrected    (basket_dec_corrected[set]),
+        .uncorrectable(basket_dec_bad[set])
+    );
+  end
+
+  for (genvar set = 0; set < WEIGHT_SETS; set++) begin : g_arrive
+    assign list_arrive[set] = list_track_q[set][LIST_LATENCY-1];
+  end
+
+  // Report every error a cycle after its word arrives, one lane per memory and set. Idle lanes are all zero, as the
+  // pass address and the read word are not reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_q <= '0;
+    end else begin
+      for (int set = 0; set < WEIGHT_SETS; set++) begin
+        report_q[set] <= '{
+            valid: list_arrive[set].valid && (list_dec_corrected[set] || list_dec_bad[set]),
+            uncorrectable: list_arrive[set].valid && list_dec_bad[set],
+            mem: ECC_MEM_SCRUB_LIST,
+            set: 1'(set),
+            slice: '0,
+            addr: list_arrive[set].valid ? ECC_ADDR_W'(list_arrive[set].addr) : '0
+        };
+        report_q[WEIGHT_SETS+set] <= '{
+            valid: basket_track_q[set].valid && (basket_dec_corrected[set] || basket_dec_bad[set]),
+            uncorrectable: basket_track_q[set].valid && basket_dec_bad[set],
+            mem: ECC_MEM_SCRUB_BASKET,
+            set: 1'(set),
+            slice: '0,
+            addr: basket_track_q[set].valid ? ECC_ADDR_W'(basket_track_q[set].addr) : '0
+        };
+      end
+    end
+  end
+
+  assign ecc.report = report_q;
+
+  assign dot_list_data = list_dec_data[set_q];
+  assign dot_list_bad  = list_dec_bad[set_q];
+
+  // Run the patrol, one row at a time
+  assign patrol_arrive = patrol_basket_q ?
+      (basket_track_q[patrol_set_q].valid && (basket_track_q[patrol_set_q].reader == READER_PATROL)) :
+      (list_arrive[patrol_set_q].valid && (list_arrive[patrol_set_q].reader == READER_PATROL));
+  assign patrol_corrected = patrol_basket_q ? basket_dec_corrected[patrol_set_q] :
+      list_dec_corrected[patrol_set_q];
+  assign patrol_fixed = patrol_basket_q ? basket_dec_code[patrol_set_q] :
+      BASKET_WORD_W'(list_dec_code[patrol_set_q]);
+  assign patrol_last_addr = patrol_basket_q ? (patrol_addr_q[BASKET_W-1:0] == '1) : (patrol_addr_q == '1);
+
+  always_comb begin
+    if (patrol_basket_q) begin
+      patrol_host_write = host_basket_use[patrol_set_q] && host_write &&
+          (host_req.addr[BASKET_W-1:0] == patrol_addr_q[BASKET_W-1:0]);
+    end else begin
+      patrol_host_write = host_list_use[patrol_set_q] && host_write &&
+          (host_req.addr[SCRUB_ADDR_W-1:0] == patrol_addr_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      patrol_q        <= PATROL_IDLE;
+      patrol_timer_q  <= '0;
+      patrol_due_q    <= 1'b0;
+      patrol_wait_q   <= '0;
+      patrol_basket_q <= 1'b0;
+      patrol_set_q    <= '0;
+      patrol_addr_q   <= '0;
+      patrol_dirty_q  <= 1'b0;
+    end else begin
+      if (patrol_want && !patrol_issue) begin
+        patrol_wait_q <= patrol_wait_q + 1'b1;
+      end else begin
+        patrol_wait_q <= '0;
+      end
+
+      if ((patrol_q == PATROL_ANSWER) || (patrol_q == PATROL_WRITE)) begin
+        patrol_dirty_q <= patrol_dirty_q || patrol_host_write;
+      end
+
+      unique case (patrol_q)
+        PATROL_IDLE: begin
+          if (patrol_due_q) begin
+            patrol_due_q <= 1'b0;
+            patrol_q     <= PATROL_READ;
+          end
+        end
+
+        PATROL_READ: begin
+          if (patrol_issue) begin
+            patrol_dirty_q <= 1'b0;
+            patrol_q       <= PATROL_ANSWER;
+          end
+        end
+
+        // Write back a corrected word unless a newer write reached the row
+        PATROL_ANSWER: begin
+          if (patrol_arrive) begin
+            patrol_code_q <= patrol_fixed;
+            patrol_q      <= patrol_corrected ? PATROL_WRITE : PATROL_IDLE;
+          end
+        end
+
+        default: begin
+          if (patrol_issue || patrol_dirty_q) begin
+            patrol_q <= PATROL_IDLE;
+          end
+        end
+      endcase
+
+      // Step to the next row, the lists of both sets and then their basket words
+      if (((patrol_q == PATROL_ANSWER) && patrol_arrive && !patrol_corrected) ||
+          ((patrol_q == PATROL_WRITE) && (patrol_issue || patrol_dirty_q))) begin
+        patrol_addr_q <= patrol_addr_q + 1'b1;
+        if (patrol_last_addr) begin
+          patrol_addr_q <= '0;
+          patrol_set_q  <= patrol_set_q + 1'b1;
+          if (32'(patrol_set_q) == SETS - 1) begin
+            patrol_set_q    <= '0;
+            patrol_basket_q <= !patrol_basket_q;
+          end
+        end
+      end
+
+      // Start a row every interval, or as soon as the last one is done when that takes longer
+      if (init_done && (cfg.patrol_interval != '0)) begin
+        patrol_timer_q <= patrol_timer_q + 1'b1;
+        if (patrol_timer_q + 1'b1 >= cfg.patrol_interval) begin
+          patrol_timer_q <= '0;
+          patrol_due_q   <= 1'b1;
+        end
+      end else begin
+        patrol_timer_q <= '0;
+        patrol_due_q   <= 1'b0;
+      end
+    end
+  end
 
   // Answer the host when a list read would arrive
   // Every answer waits as long as a list read, so answers leave in the order of their commands. A basket word is
@@ -245,15 +605,17 @@ module sng_scrubber
     HOST_DATA_BASKET
   } host_data_e;
 
-  logic       [LIST_LATENCY-1:0]                    host_valid_q;
-  host_data_e [LIST_LATENCY-1:0]                    host_data_q;
-  logic       [LIST_LATENCY-1:0][              0:0] host_data_set_q;
-  logic       [LIST_LATENCY-1:0]                    host_error_q;
-  logic       [LIST_LATENCY-1:1][BASKET_WORD_W-1:0] host_basket_q;
-  host_data_e                                       host_data;
+  logic       [LIST_LATENCY-1:0]                     host_valid_q;
+  host_data_e [LIST_LATENCY-1:0]                     host_data_q;
+  logic       [LIST_LATENCY-1:0][               0:0] host_data_set_q;
+  logic       [LIST_LATENCY-1:0]                     host_error_q;
+  logic       [LIST_LATENCY-1:1][SCRUB_BASKET_W-1:0] host_basket_q;
+  logic       [LIST_LATENCY-1:1]                     host_basket_bad_q;
+  host_data_e                                        host_data;
 
-  // Ports are gated by the reset itself, because the flops behind them clear only at its first edge
-  assign host.req_ready = rst_n && init_done;
+  // Ports are gated by the reset itself, because the flops behind them clear only at its first edge. A forced patrol
+  // cycle refuses the host.
+  assign host.req_ready = rst_n && init_done && !patrol_force;
 
   always_comb begin
     host_data = HOST_DATA_NONE;
@@ -273,19 +635,27 @@ module sng_scrubber
   end
 
   always_ff @(posedge clk) begin
-    host_error_q    <= {host_error_q[LIST_LATENCY-2:0], host_error};
-    host_data_set_q <= {host_data_set_q[LIST_LATENCY-2:0], host_set};
-    host_basket_q   <= {host_basket_q[LIST_LATENCY-2:1], basket_rd_data[host_data_set_q[0]]};
+    host_error_q      <= {host_error_q[LIST_LATENCY-2:0], host_error};
+    host_data_set_q   <= {host_data_set_q[LIST_LATENCY-2:0], host_set};
+    host_basket_q     <= {host_basket_q[LIST_LATENCY-2:1], basket_dec_data[host_data_set_q[0]]};
+    host_basket_bad_q <= {host_basket_bad_q[LIST_LATENCY-2:1], basket_dec_bad[host_data_set_q[0]]};
   end
 
   assign host.rsp_valid = host_valid_q[LIST_LATENCY-1];
 
   always_comb begin
-    host.rsp.error = host_error_q[LIST_LATENCY-1];
-    host.rsp.rdata = '0;
+    host.rsp.error     = host_error_q[LIST_LATENCY-1];
+    host.rsp.ecc_error = 1'b0;
+    host.rsp.rdata     = '0;
     unique case (host_data_q[LIST_LATENCY-1])
-      HOST_DATA_LIST: host.rsp.rdata = HOST_DATA_W'(list_rd_data[host_data_set_q[LIST_LATENCY-1]]);
-      HOST_DATA_BASKET: host.rsp.rdata = HOST_DATA_W'(host_basket_q[LIST_LATENCY-1]);
+      HOST_DATA_LIST: begin
+        host.rsp.rdata     = HOST_DATA_W'(list_dec_data[host_data_set_q[LIST_LATENCY-1]]);
+        host.rsp.ecc_error = list_dec_bad[host_data_set_q[LIST_LATENCY-1]];
+      end
+      HOST_DATA_BASKET: begin
+        host.rsp.rdata     = HOST_DATA_W'(host_basket_q[LIST_LATENCY-1]);
+        host.rsp.ecc_error = host_basket_bad_q[LIST_LATENCY-1];
+      end
       default: begin
       end
     endcase
@@ -364,7 +734,6 @@ module sng_scrubber
   end
 
   // Match table commands that can spoil the pass
-  scrub_basket_t        word_now;
   logic          [15:0] range_first;
   logic          [15:0] range_end;
   logic                 note_hit_new;
@@ -376,6 +745,8 @@ module sng_scrubber
   logic                 hold_next;
   logic                 hold_q;
 
+  // A command's flip bits play no part in the verdict
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic spoils_pass(input host_req_t cmd, input logic [BASKET_W-1:0] basket,
                                        input logic [0:0] set, input logic [15:0] first,
                                        input logic [15:0] last);
@@ -404,7 +775,7 @@ module sng_scrubber
         hit = written;
       end
       TBL_SYMBOL: begin
-        hit = (cmd.op == HOST_INSERT) || (cmd.op == HOST_DELETE);
+        hit = written || (cmd.op == HOST_INSERT) || (cmd.op == HOST_DELETE);
       end
       default: begin
         hit = 1'b0;
@@ -412,17 +783,10 @@ module sng_scrubber
     endcase
     return hit;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The word is still on the memory's output in the cycle the window opens
-  assign word_now = scrub_basket_t'(basket_rd_data[set_q]);
-  always_comb begin
-    range_first = 16'(basket_word_q.first);
-    range_end   = word_end;
-    if (state_q == ST_WORD_DATA) begin
-      range_first = 16'(word_now.first);
-      range_end   = 16'(word_now.first) + 16'(word_now.count);
-    end
-  end
+  assign range_first = 16'(basket_word_q.first);
+  assign range_end   = word_end;
 
   assign note_hit_new = note.cmd_valid && spoils_pass(
       note.cmd, basket_q, set_q, range_first, range_end
@@ -466,16 +830,27 @@ module sng_scrubber
   logic pass_step;
   logic window_open;
   logic open_blocked;
+  logic dot_stopped;
+
+  // Reason a pass ended without a check, other than a spoiling command
+  typedef enum logic [1:0] {
+    END_ORDER,
+    END_TABLE,
+    END_LEG
+  } end_e;
+
+  end_e end_q;
 
   assign last_basket = basket_q == BASKET_W'(BASKETS - 1);
   assign interval_done = idle_q >= cfg.scrub_interval;
   assign scrub_go = init_done && cfg.scrub_enable && interval_done;
   assign basket_read = state_q == ST_WORD;
-  assign window_open = state_q == ST_WORD_DATA;
+  assign window_open = state_q == ST_OPEN;
   assign open_blocked = note_hit_new || note_hit_held;
-  assign dot_start = (state_q == ST_WAIT) && (fix_q.op == FIX_OPEN) && fix_answer && !abort_q;
+  assign dot_start = (state_q == ST_WAIT) && (fix_q.op == FIX_OPEN) && fix_answer && !abort_q && !word_bad_q;
   assign dot_stop = abort_q;
-  assign barrier_start = ((state_q == ST_SUM) && dot_done && !abort_q && !dot_order_error) ||
+  assign dot_stopped = dot_order_error || dot_entry_error || dot_leg_error;
+  assign barrier_start = ((state_q == ST_SUM) && dot_done && !abort_q && !dot_stopped) ||
       ((state_q == ST_WAIT) && (fix_q.op == FIX_ABORT) && fix_answer);
 
   assign pass_end = (state_q == ST_WAIT) && (fix_q.op != FIX_OPEN) && fix_answer;
@@ -519,6 +894,8 @@ module sng_scrubber
       pass_open_q   <= 1'b0;
       retry_q       <= 1'b0;
       fix_valid_q   <= 1'b0;
+      word_bad_q    <= 1'b0;
+      end_q         <= END_ORDER;
       events        <= '0;
     end else begin
       events <= '0;
@@ -559,12 +936,19 @@ module sng_scrubber
           end
         end
 
-        // Open the pass in the basket's bank, once no command that would spoil it is in progress
+        // Decode the basket word in a cycle of its own
         ST_WORD_DATA: begin
+          basket_word_q <= scrub_basket_t'(basket_dec_data[set_q]);
+          word_bad_q    <= basket_dec_bad[set_q];
+          state_q       <= ST_OPEN;
+        end
+
+        // Open the pass in the basket's bank, once no command that would spoil it is in progress. A swap opens it
+        // even over a bad word, to move the basket to the new set and leave it rebuilding.
+        ST_OPEN: begin
           if (open_blocked) begin
             state_q <= ST_WORD;
           end else begin
-            basket_word_q <= word_now;
             fix_valid_q   <= 1'b1;
             fix_q         <= '0;
             fix_q.op      <= FIX_OPEN;
@@ -591,9 +975,10 @@ module sng_scrubber
                   basket_sel_q        <= !basket_sel_q;
                   flipped_q           <= 1'b1;
                 end
-                if (abort_q) begin
+                if (abort_q || word_bad_q) begin
                   fix_valid_q <= 1'b1;
                   fix_q.op    <= FIX_ABORT;
+                  end_q       <= END_TABLE;
                   state_q     <= ST_SEND;
                 end else begin
                   state_q <= ST_SUM;
@@ -605,11 +990,12 @@ module sng_scrubber
                 pass_open_q <= 1'b0;
                 retry_q     <= fix_q.op == FIX_ABORT && abort_q;
                 if (fix_q.op == FIX_ABORT) begin
-                  events[EV_SCRUB_RETRY] <= abort_q;
-                  events[EV_SCRUB_ORDER] <= !abort_q;
+                  events[EV_SCRUB_RETRY] <= abort_q || (end_q == END_LEG);
+                  events[EV_SCRUB_ORDER] <= !abort_q && (end_q == END_ORDER);
                   state_q                <= ST_SETTLE;
                 end else begin
-                  if (!swapping_q) begin
+                  // A rebuild counts neither outcome
+                  if (!swapping_q && !fix_done[bank_sel].rebuild) begin
                     events[EV_SCRUB_PASS]    <= !fix_done[bank_sel].mismatch;
                     events[EV_SCRUB_CORRECT] <= fix_done[bank_sel].mismatch;
                   end
@@ -631,12 +1017,13 @@ module sng_scrubber
           end
         end
 
-        // End the pass early on a spoiling command or a list out of order
+        // End the pass early on a spoiling command, a bad list entry or leg word, or a list out of order
         ST_SUM: begin
           if (dot_done) begin
-            if (abort_q || dot_order_error) begin
+            if (abort_q || dot_stopped) begin
               fix_valid_q <= 1'b1;
               fix_q.op    <= FIX_ABORT;
+              end_q       <= dot_entry_error ? END_TABLE : (dot_leg_error ? END_LEG : END_ORDER);
               state_q     <= ST_SEND;
             end else begin
               state_q <= ST_BARRIER;
@@ -660,7 +1047,7 @@ module sng_scrubber
             fix_q.etf_scaled_ask <= sum.etf_scaled_ask;
             fix_q.etf_raw_bid    <= sum.etf_raw_bid;
             fix_q.etf_raw_ask    <= sum.etf_raw_ask;
-            fix_q.slot_count     <= swapping_q ? sum.slot_count : '0;
+            fix_q.slot_count     <= sum.slot_count;
             state_q              <= ST_SEND;
           end
         end
@@ -712,8 +1099,5 @@ module sng_scrubber
           pass_open: pass_open_q,
           swapping: SHADOW_EN && swap_active_q
       };
-
-  // ECC reports (not built yet)
-  assign ecc.report = '0;
 
 endmodule

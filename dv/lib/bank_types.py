@@ -69,7 +69,7 @@ FIX = Layout(("op", 2), ("basket", 10), ("pass", 4), ("swap", 1), ("nav_bid", 80
              ("bad_critical", 16), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
              ("etf_raw_ask", 32), ("slot_count", 48))
 
-FIX_DONE = Layout(("op", 2), ("mismatch", 1), ("rebuild", 1))
+FIX_DONE = Layout(("rebuild", 1), ("op", 2), ("mismatch", 1))
 
 EVAL = Layout(("kind", 2), ("basket", 10), ("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80),
               ("nav_ask_carry", 80), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),

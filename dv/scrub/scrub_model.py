@@ -30,9 +30,10 @@ HOST_READ, HOST_WRITE, HOST_INSERT, HOST_DELETE = range(4)
 EV_PASS, EV_CORRECT, EV_RETRY, EV_SWAP, EV_ORDER = range(5)
 FIX_OPEN, FIX_CHECK, FIX_ABORT = range(3)
 
-HOST_REQ = Layout(("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
-HOST_RSP = Layout(("error", 1), ("rdata", 192))
-LEG_VIEW = Layout(("bid", 32), ("ask", 32), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
+FLIP = Layout(("valid", 1), ("two", 1), ("bit0", 8), ("bit1", 8))
+HOST_REQ = Layout(("flip", FLIP), ("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
+HOST_RSP = Layout(("ecc_error", 1), ("error", 1), ("rdata", 192))
+LEG_VIEW = Layout(("ecc_bad", 1), ("bid", 32), ("ask", 32), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
 SCRUB_ENTRY = Layout(("leg", 14), ("weight", 32), ("critical", 1), ("etf", 1))
 SCRUB_BASKET = Layout(("cash", 64), ("first", 15), ("count", 14))
 LIST_ENTRY = Layout(("basket", 10), ("weight", 32), ("critical", 1), ("etf", 1))
@@ -40,7 +41,7 @@ LIST_ROW = Layout(("entry1", LIST_ENTRY), ("entry0", LIST_ENTRY))
 FIX = Layout(("op", 2), ("basket", 10), ("pass_number", 4), ("swap", 1), ("nav_bid", 80), ("nav_ask", 80),
              ("coverage", 48), ("bad_critical", 16), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64),
              ("etf_raw_bid", 32), ("etf_raw_ask", 32), ("slot_count", 48))
-FIX_DONE = Layout(("op", 2), ("mismatch", 1))
+FIX_DONE = Layout(("rebuild", 1), ("op", 2), ("mismatch", 1))
 STATUS = Layout(("basket", 10), ("pass_open", 1), ("swapping", 1))
 
 ROW_FIELDS = ("nav_bid", "nav_ask", "coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid",
@@ -82,10 +83,11 @@ class Leg:
     fresh: bool = False
     speculative: bool = False
     slot: int = 0
+    ecc_bad: bool = False
 
     def word(self):
         return LEG_VIEW.pack(bid=self.bid, ask=self.ask, counted_fresh=int(self.fresh),
-                             speculative=int(self.speculative), slot=self.slot)
+                             speculative=int(self.speculative), slot=self.slot, ecc_bad=int(self.ecc_bad))
 
 
 def contribution(entry, leg):
@@ -230,10 +232,12 @@ class Environment:
         self.open_basket = None
         self.mismatches = 0
         self.matches = 0
+        self.rebuilds = 0
         self.errors = []
         self.running = True
         self.on_check = None
         self.refresh_set = None
+        self.bad_legs = set()
 
     # Model checks
     def fail(self, text):
@@ -285,10 +289,12 @@ class Environment:
         number = fix["basket"]
         row = self.rows[number]
         mismatch = 0
+        rebuild = 0
         if fix["op"] == FIX_OPEN:
             self.capture[bank] = Capture(number, fix["pass_number"])
             if fix["swap"]:
                 row.rebuilding = 1
+            rebuild = row.rebuilding
         elif fix["op"] == FIX_CHECK:
             capture = self.capture[bank]
             if capture is None or capture.basket != number:
@@ -304,9 +310,11 @@ class Environment:
                     value = fix[name] + capture.fields[name]
                 target[name] = to_unsigned(value, FIELD_BITS[name])
             mismatch = int(target != row.fields)
-            if mismatch or fix["swap"]:
+            # A swap's check and any check of a rebuilding basket rebuild the row
+            rebuild = int(fix["swap"] or row.rebuilding)
+            if mismatch or rebuild:
                 row.fields = target
-            if fix["swap"]:
+            if rebuild:
                 counts = unpack_counts(fix["slot_count"])
                 # Drop the read count of a slot released from RELEASE_WINDOW cycles before the offer to the apply,
                 # which comes two cycles after the take
@@ -320,12 +328,14 @@ class Environment:
                         row.slot_mask |= 1 << slot
                 row.rebuilding = 0
             self.capture[bank] = None
-            if not fix["swap"]:
+            if not rebuild:
                 self.mismatches += mismatch
                 self.matches += 1 - mismatch
+            else:
+                self.rebuilds += 1
         else:
             self.capture[bank] = None
-        return mismatch
+        return mismatch, rebuild
 
     # Slot releases
     def drive_releases(self):
@@ -403,7 +413,7 @@ class Environment:
                     self.fail(f"read of slice {index} leg {leg_index} with no pass open")
                 key = (index, leg_index)
                 view = self.world.leg(key)
-                view = Leg(view.bid, view.ask, view.fresh, view.speculative, view.slot)
+                view = Leg(view.bid, view.ask, view.fresh, view.speculative, view.slot, key in self.bad_legs)
                 self.reads.append((self.pass_number, key, view))
                 self.read_cycles.append(self.cycle)
                 self.cursor[index] = max(self.cursor[index], leg_index)
@@ -483,10 +493,11 @@ class Environment:
                 fix["read_span"] = self.read_cycles[-1] - self.read_cycles[0] + 1
             if fix["op"] == FIX_CHECK and self.on_check:
                 self.on_check(fix)
-            mismatch = self.apply_fix(bank, fix)
+            mismatch, rebuild = self.apply_fix(bank, fix)
             fix["mismatch"] = mismatch
+            fix["rebuild"] = rebuild
             dut.fix_done_valid.value = 1 << bank
-            dut.fix_done_data.value = FIX_DONE.pack(op=fix["op"], mismatch=mismatch)
+            dut.fix_done_data.value = FIX_DONE.pack(op=fix["op"], mismatch=mismatch, rebuild=rebuild)
             self.fix_waiting = False
             if fix["op"] == FIX_OPEN:
                 if self.last_pass is not None and fix["pass_number"] != (self.last_pass + 1) % (1 << PASS_BITS):
@@ -565,7 +576,7 @@ class Environment:
         for name in ROW_FIELDS:
             if fix[name] != row[name]:
                 self.fail(f"basket {fix['basket']} set {weight_set} {name} sent {fix[name]:#x}, model {row[name]:#x}")
-        want = pack_counts(self.sent_counts(fix["offered"])) if fix["swap"] else 0
+        want = pack_counts(self.sent_counts(fix["offered"]))
         if fix["slot_count"] != want:
             self.fail(f"basket {fix['basket']} slot counts {unpack_counts(fix['slot_count'])}, model "
                       f"{unpack_counts(want)}")

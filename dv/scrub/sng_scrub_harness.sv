@@ -11,6 +11,7 @@ module sng_scrub_harness
     input  logic                                                    scrub_enable,
     input  logic [                     15:0]                        scrub_interval,
     input  logic                                                    swap_start,
+    input  logic [                     15:0]                        patrol_interval,
     input  logic [                SLOTS-1:0]                        slot_release,
     input  logic [              EPOCH_W-1:0]                        epoch,
     input  logic [               EPOCHS-1:0]                        drained,
@@ -42,6 +43,7 @@ module sng_scrub_harness
     output logic [$bits(scrub_status_t)-1:0]                        status,
     output logic                                                    scrub_idle,
     output logic                                                    shadow_built,
+    output logic [              ECC_REPORTS-1:0][$bits(ecc_report_t)-1:0] ecc_report,
     output logic                                                    init_done
 );
 
@@ -54,6 +56,7 @@ module sng_scrub_harness
     cfg.scrub_enable   = scrub_enable;
     cfg.scrub_interval = scrub_interval;
     cfg.swap_start     = swap_start;
+    cfg.patrol_interval = patrol_interval;
   end
 
   // Drain epochs and slot releases come from the test
@@ -157,6 +160,7 @@ module sng_scrub_harness
   assign set_sel      = wset.set_sel;
   assign swap_active  = wset.swap_active;
   assign status       = scrub_status;
+  assign ecc_report   = ecc.report;
 
   // Count the scrubber's events
   always_ff @(posedge clk) begin

@@ -7,15 +7,24 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+import ecc
+from bank_types import Layout
+
 from scrub_model import (BANKS, BASKETS, EPOCHS, EV_CORRECT, EV_ORDER, EV_PASS, EV_RETRY, EV_SWAP, FIX_ABORT,
                          FIX_CHECK, FIX_OPEN, HOST_DELETE, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE,
-                         LIST_ROW, ROW_FIELDS, SCRUB_BASKET, SLOTS, STATUS, TBL_BASKET, TBL_BASKET_INIT, TBL_CHANNEL,
-                         TBL_INDIRECT, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_SCRUB_BASKET,
-                         TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SYMBOL, RELEASE_DELAY, Basket, Entry, Environment,
-                         Leg, World, sorted_ok, unpack_counts)
+                         LIST_ROW, ROW_FIELDS, SCRUB_BASKET, SCRUB_ENTRIES, SLOTS, STATUS, TBL_BASKET, TBL_BASKET_INIT,
+                         TBL_CHANNEL, TBL_INDIRECT, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1,
+                         TBL_SCRUB_BASKET, TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SYMBOL, RELEASE_DELAY, Basket, Entry,
+                         Environment, Leg, World, sorted_ok, unpack_counts)
 
 POPULATED = 8
 WATCHDOG = 5000
+SWEEP_LIMIT = 5120
+MEM_LIST, MEM_BASKET = 4, 5
+REPORT = Layout(("valid", 1), ("uncorrectable", 1), ("mem", 3), ("set", 1), ("slice", 2), ("addr", 16))
+REPORT_LANES = 4
+LIST_CODE = ecc.code_width(ecc.SCRUB_ENTRY)
+BASKET_CODE = ecc.code_width(ecc.SCRUB_BASKET)
 ROUND_LIMIT = 200_000
 MAX_PRICE = (1 << 31) - 1
 EVENTS = 5
@@ -106,6 +115,7 @@ class Bench:
         self.traffic_on = False
         self.ticks = 0
         self.checked = 0
+        self.reports = []
 
     # Signals and reset
     def idle_inputs(self):
@@ -113,7 +123,7 @@ class Bench:
         for name in ("scrub_enable", "scrub_interval", "swap_start", "host_req_valid", "host_req_data",
                      "note_cmd_valid", "note_cmd_data", "note_busy", "fix_req_ready", "fix_done_valid",
                      "fix_done_data", "leg_req_ready", "leg_rsp_valid", "leg_rsp_data", "epoch", "drained",
-                     "slot_release"):
+                     "slot_release", "patrol_interval"):
             getattr(dut, name).value = 0
 
     async def start(self):
@@ -121,6 +131,7 @@ class Bench:
         self.idle_inputs()
         await self.reset()
         cocotb.start_soon(self.env.run(lambda: FallingEdge(self.dut.clk)))
+        cocotb.start_soon(self.watch_reports())
         self.shadow = bool(int(self.dut.shadow_built.value))
         log(self.dut, f"weight set 1 built: {self.shadow}")
 
@@ -155,6 +166,41 @@ class Bench:
         word = int(self.dut.set_sel.value)
         return [(word >> number) & 1 for number in range(BASKETS)]
 
+    # ECC: stored code words, planted errors and the reports of the readers
+    def ram(self, memory, weight_set):
+        block = self.dut.u_scrub.g_set[weight_set]
+        return block.u_list.mem if memory == MEM_LIST else block.u_basket.mem
+
+    def peek(self, memory, weight_set, address):
+        return int(self.ram(memory, weight_set)[address].value)
+
+    def poke(self, memory, weight_set, address, word):
+        self.ram(memory, weight_set)[address].value = word
+
+    def plant(self, memory, weight_set, address, *bits):
+        """Flip stored bits of one code word through the RAM model."""
+        self.poke(memory, weight_set, address, ecc.flip(self.peek(memory, weight_set, address), *bits))
+
+    async def watch_reports(self):
+        mask = (1 << REPORT.width) - 1
+        while True:
+            await FallingEdge(self.dut.clk)
+            if not int(self.dut.rst_n.value):
+                continue
+            word = int(self.dut.ecc_report.value)
+            for lane in range(REPORT_LANES):
+                report = REPORT.unpack((word >> (REPORT.width * lane)) & mask)
+                if report["valid"]:
+                    self.reports.append(report)
+
+    def reports_of(self, memory, weight_set, address, uncorrectable=None):
+        return [report for report in self.reports if report["mem"] == memory and report["set"] == weight_set
+                and report["addr"] == address and report["slice"] == 0
+                and (uncorrectable is None or report["uncorrectable"] == uncorrectable)]
+
+    def place_of(self, weight_set, number, offset=0):
+        return self.world.sets[weight_set][number].first + offset
+
     # What a check should carry, computed from the reads the slices answered
     def check_sent_values(self, fix):
         number = fix["basket"]
@@ -164,9 +210,9 @@ class Bench:
         self.checked += 1
 
     # Host table port
-    async def host(self, op, table, addr, wdata=0):
+    async def host(self, op, table, addr, wdata=0, flip=None):
         dut = self.dut
-        dut.host_req_data.value = HOST_REQ.pack(op=op, table_sel=table, addr=addr, wdata=wdata)
+        dut.host_req_data.value = HOST_REQ.pack(op=op, table_sel=table, addr=addr, wdata=wdata, flip=flip or {})
         dut.host_req_valid.value = 1
         await self.wait_for(lambda: int(dut.host_req_ready.value), WATCHDOG, "host request")
         dut.host_req_valid.value = 0
@@ -1028,7 +1074,8 @@ async def test_traffic_and_swap(dut):
 
 @cocotb.test()
 async def test_reset_mid_scrub(dut):
-    """Reset in the middle of a pass (and of a swap), then table accesses from the first cycle after it."""
+    """Reset in the middle of a pass (and of a swap), then table accesses from the first cycle after it. The init
+    sweep leaves every list entry and basket word of both sets at the all-zero code word."""
     bench = await setup(dut, 16)
     await bench.bring_up()
     bench.env.read_latency = (4, 8)
@@ -1069,18 +1116,336 @@ async def test_reset_mid_scrub(dut):
     assert int(dut.pass_open.value) == 0 and bench.status()["swapping"] == 0, "pass state survived reset"
     assert bench.counts() == [0] * EVENTS
 
-    # Lists keep their contents, then the baskets come up again
+    # The sweep clears the lists, then the tables are loaded and the baskets come up again
     for (weight_set, address), word in sorted(bench.entry_words.items())[::7]:
         table = TBL_SCRUB_LIST1 if weight_set else TBL_SCRUB_LIST0
         rsp = await bench.host(HOST_READ, table, address)
-        assert rsp["rdata"] == word, f"list {weight_set} entry {address} lost in reset"
-    for weight_set in range(2 if bench.shadow else 1):
-        for number, basket in sorted(bench.world.sets[weight_set].items()):
-            word = SCRUB_BASKET.pack(cash=basket.cash, first=basket.first, count=len(basket.entries))
-            rsp = await bench.host(HOST_WRITE, TBL_SCRUB_BASKET, (weight_set << 10) | number, word)
-            assert rsp["error"] == 0
-    await bench.bring_up(lists=False)
+        assert rsp["rdata"] == 0 and rsp["ecc_error"] == 0, f"list {weight_set} entry {address} kept after reset"
+    await bench.bring_up()
     await bench.scrub_until(POPULATED + 2)
     counts = bench.counts()
     assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"after reset {counts}"
     bench.check_rows(range(POPULATED), "after reset")
+
+
+async def patrol_from(bench, basket_words, weight_set, address):
+    """Stop the patrol and move it to a row, to keep a run over the rows under test short."""
+    dut = bench.dut
+    scrub = dut.u_scrub
+    dut.patrol_interval.value = 0
+    await bench.wait_for(lambda: int(scrub.patrol_q.value) == 0, WATCHDOG, "patrol at rest")
+    await FallingEdge(dut.clk)
+    scrub.patrol_basket_q.value = int(basket_words)
+    scrub.patrol_set_q.value = weight_set
+    scrub.patrol_addr_q.value = address
+    await RisingEdge(dut.clk)
+
+
+def basket_word(basket):
+    return SCRUB_BASKET.pack(cash=basket.cash, first=basket.first, count=len(basket.entries))
+
+
+@cocotb.test()
+async def test_init_sweep(dut):
+    """Words of both sets left with errors before a reset are swept to the all-zero code word within 5,120 cycles,
+    and neither the host, the passes nor the patrol find an error in them afterwards."""
+    bench = await setup(dut, 31)
+    bench.env.on_check = None
+    rng = bench.rng
+    sets = range(2 if bench.shadow else 1)
+    lists = sorted({0, 2047, 2048, 30000, 32767} | {rng.randrange(SCRUB_ENTRIES) for _ in range(40)})
+    words = sorted({0, 1023} | {rng.randrange(BASKETS) for _ in range(20)})
+    for weight_set in sets:
+        for address in lists:
+            bench.poke(MEM_LIST, weight_set, address, rng.getrandbits(LIST_CODE) | 1)
+        for address in words:
+            bench.poke(MEM_BASKET, weight_set, address, rng.getrandbits(BASKET_CODE) | 1)
+    log(dut, f"{len(lists)} list entries and {len(words)} basket words of each set filled with noise")
+
+    await bench.reset()
+    cycles = 0
+    while not int(dut.init_done.value):
+        await RisingEdge(dut.clk)
+        cycles += 1
+        assert cycles < SWEEP_LIMIT, f"init sweep still running after {cycles} cycles"
+    log(dut, f"init sweep done {cycles} cycles after reset")
+    await ClockCycles(dut.clk, 8)
+    for weight_set in sets:
+        for address in lists:
+            assert bench.peek(MEM_LIST, weight_set, address) == 0, f"list {weight_set} entry {address} not swept"
+        for address in words:
+            assert bench.peek(MEM_BASKET, weight_set, address) == 0, f"set {weight_set} word {address} not swept"
+
+    for weight_set in sets:
+        table = TBL_SCRUB_LIST1 if weight_set else TBL_SCRUB_LIST0
+        for address in lists[:6]:
+            rsp = await bench.host(HOST_READ, table, address)
+            assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 0, 0), f"list {weight_set} {address}: {rsp}"
+        for address in words[:6]:
+            rsp = await bench.host(HOST_READ, TBL_SCRUB_BASKET, (weight_set << 10) | address)
+            assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 0, 0), f"word {weight_set} {address}: {rsp}"
+
+    dut.patrol_interval.value = 1
+    await bench.scrub_until(2 * POPULATED)
+    await ClockCycles(dut.clk, 1000)
+    dut.patrol_interval.value = 0
+    assert not bench.reports, f"errors reported after the sweep: {bench.reports[:4]}"
+    log(dut, "host reads, passes and the patrol found no error after the sweep")
+
+
+@cocotb.test()
+async def test_correctable_words(dut):
+    """A single flipped bit in a list entry or a basket word, planted in the RAM or written with an armed flip, is
+    corrected on every read. The passes stay exact, the host reads the corrected word, and each read reports it."""
+    bench = await setup(dut, 32)
+    world = bench.world
+    await bench.bring_up()
+
+    # Plant a data bit, a parity bit and a check bit, and write one entry with an armed flip
+    planted_entry = bench.place_of(0, 0, 1)
+    flipped_entry = bench.place_of(0, 2)
+    bench.plant(MEM_LIST, 0, planted_entry, 7)
+    bench.plant(MEM_BASKET, 0, 1, BASKET_CODE - 1)
+    bench.plant(MEM_BASKET, 0, 3, ecc.SCRUB_BASKET + 2)
+    word = bench.entry_words[(0, flipped_entry)]
+    rsp = await bench.host(HOST_WRITE, TBL_SCRUB_LIST0, flipped_entry, word, flip={"valid": 1, "bit0": 20})
+    assert rsp["error"] == 0
+    assert bench.peek(MEM_LIST, 0, flipped_entry) == ecc.flip(ecc.encode(word, ecc.SCRUB_ENTRY), 20)
+    log(dut, "one bit flipped in two list entries and two basket words")
+
+    # The host reads the corrected words
+    for address in (planted_entry, flipped_entry):
+        rsp = await bench.host(HOST_READ, TBL_SCRUB_LIST0, address)
+        assert (rsp["ecc_error"], rsp["rdata"]) == (0, bench.entry_words[(0, address)]), f"entry {address}: {rsp}"
+    for number in (1, 3):
+        rsp = await bench.host(HOST_READ, TBL_SCRUB_BASKET, number)
+        assert (rsp["ecc_error"], rsp["rdata"]) == (0, basket_word(world.sets[0][number])), f"word {number}: {rsp}"
+    await ClockCycles(dut.clk, 2)
+    assert len(bench.reports) == 4 and not any(report["uncorrectable"] for report in bench.reports), \
+        f"host reads reported {bench.reports}"
+
+    # The passes use the corrected words and report every read
+    await bench.scrub_until(POPULATED + 2)
+    counts = bench.counts()
+    assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0 and counts[EV_ORDER] == 0, f"{counts}"
+    bench.check_rows(range(POPULATED), "passes over corrected words")
+    for memory, address in ((MEM_LIST, planted_entry), (MEM_LIST, flipped_entry), (MEM_BASKET, 1),
+                            (MEM_BASKET, 3)):
+        found = bench.reports_of(memory, 0, address, uncorrectable=0)
+        assert len(found) >= 2, f"memory {memory} address {address} reported {len(found)} times"
+    assert bench.peek(MEM_LIST, 0, planted_entry) != ecc.encode(bench.entry_words[(0, planted_entry)],
+                                                                 ecc.SCRUB_ENTRY), "a pass wrote an entry back"
+    log(dut, f"{len(bench.reports)} corrected reads reported, passes exact")
+
+
+@cocotb.test()
+async def test_patrol_order_and_writeback(dut):
+    """The patrol visits the lists of each set and then their basket words, wraps around, reports what it reads
+    and writes a corrected word back, while an uncorrectable word is left as it is."""
+    bench = await setup(dut, 33)
+    await bench.bring_up()
+    shadow = bench.shadow
+    single, double = [], []
+    plan = [(MEM_LIST, 0, SCRUB_ENTRIES - 1, single), (MEM_BASKET, 0, 1021, double), (MEM_BASKET, 0, 1023, single),
+            (MEM_LIST, 0, 1, double)]
+    if shadow:
+        plan += [(MEM_LIST, 1, 0, single), (MEM_BASKET, 1, 0, single), (MEM_BASKET, 1, 1023, single)]
+    else:
+        plan += [(MEM_BASKET, 0, 0, single)]
+    original, planted = {}, {}
+    for memory, weight_set, address, kind in plan:
+        key = (memory, weight_set, address)
+        original[key] = bench.peek(*key)
+        width = LIST_CODE if memory == MEM_LIST else BASKET_CODE
+        bits = [bench.rng.randrange(width)] if kind is single else bench.rng.sample(range(width), 2)
+        planted[key] = ecc.flip(original[key], *bits)
+        bench.poke(*key, planted[key])
+        kind.append(key)
+
+    async def visit(start, rows):
+        await patrol_from(bench, *start)
+        dut.patrol_interval.value = 1
+        for memory, weight_set, address in rows:
+            await bench.wait_for(lambda: bench.reports_of(memory, weight_set, address), 40 * WATCHDOG,
+                                 f"patrol report of memory {memory} set {weight_set} row {address}")
+        await ClockCycles(dut.clk, 20)
+
+    if shadow:
+        await visit((0, 0, SCRUB_ENTRIES - 4), [(MEM_LIST, 0, SCRUB_ENTRIES - 1), (MEM_LIST, 1, 0)])
+        await visit((1, 0, 1019), [(MEM_BASKET, 0, 1021), (MEM_BASKET, 0, 1023), (MEM_BASKET, 1, 0)])
+        await visit((1, 1, 1020), [(MEM_BASKET, 1, 1023), (MEM_LIST, 0, 1)])
+    else:
+        await visit((0, 0, SCRUB_ENTRIES - 4), [(MEM_LIST, 0, SCRUB_ENTRIES - 1), (MEM_BASKET, 0, 0)])
+        await visit((1, 0, 1019), [(MEM_BASKET, 0, 1021), (MEM_BASKET, 0, 1023), (MEM_LIST, 0, 1)])
+    dut.patrol_interval.value = 0
+
+    # Each planted row is reported once, in the order of the walk, with its class
+    keys = [(report["mem"], report["set"], report["addr"]) for report in bench.reports]
+    if shadow:
+        sequence = [(MEM_LIST, 0, SCRUB_ENTRIES - 1), (MEM_LIST, 1, 0), (MEM_BASKET, 0, 1021), (MEM_BASKET, 0, 1023),
+                    (MEM_BASKET, 1, 0), (MEM_BASKET, 1, 1023), (MEM_LIST, 0, 1)]
+    else:
+        sequence = [(MEM_LIST, 0, SCRUB_ENTRIES - 1), (MEM_BASKET, 0, 0), (MEM_BASKET, 0, 1021),
+                    (MEM_BASKET, 0, 1023), (MEM_LIST, 0, 1)]
+    assert keys == sequence, f"patrol reported {keys}, walk order {sequence}"
+    for key in single:
+        assert bench.reports_of(*key, uncorrectable=0), f"{key} not reported corrected"
+        assert bench.peek(*key) == original[key], f"{key} not written back"
+    for key in double:
+        assert bench.reports_of(*key, uncorrectable=1), f"{key} not reported uncorrectable"
+        assert bench.peek(*key) == planted[key], f"{key} was written"
+    log(dut, f"patrol reported {len(keys)} rows in the order of its walk and wrote {len(single)} back")
+
+
+@cocotb.test()
+async def test_patrol_writeback_dropped(dut):
+    """A host write that reaches the row between the patrol's read and its write-back drops the write-back, so the
+    host's word is kept. The write-back of the next row, which the host did not write, goes ahead."""
+    bench = await setup(dut, 34)
+    await bench.bring_up()
+    scrub = dut.u_scrub
+    target, following = bench.place_of(0, 0), bench.place_of(0, 0, 1)
+    kept = bench.peek(MEM_LIST, 0, following)
+    bench.plant(MEM_LIST, 0, target, 3)
+    bench.plant(MEM_LIST, 0, following, 40)
+
+    await patrol_from(bench, 0, 0, target - 2)
+    dut.patrol_interval.value = 1
+    await bench.wait_for(lambda: int(scrub.patrol_q.value) == 2 and int(scrub.patrol_addr_q.value) == target,
+                         WATCHDOG, "patrol read of the target row")
+    new_word = Entry(3, 2559, -77, critical=True).word()
+    rsp = await bench.host(HOST_WRITE, TBL_SCRUB_LIST0, target, new_word)
+    assert rsp["error"] == 0
+    log(dut, "host write between the patrol's read and its write-back")
+    await bench.wait_for(lambda: bench.reports_of(MEM_LIST, 0, following), WATCHDOG, "patrol of the next row")
+    await ClockCycles(dut.clk, 20)
+    dut.patrol_interval.value = 0
+    assert bench.reports_of(MEM_LIST, 0, target, uncorrectable=0), "target row not reported"
+    assert bench.peek(MEM_LIST, 0, target) == ecc.encode(new_word, ecc.SCRUB_ENTRY), "the write-back was not dropped"
+    assert bench.peek(MEM_LIST, 0, following) == kept, "the next row was not written back"
+    rsp = await bench.host(HOST_READ, TBL_SCRUB_LIST0, target)
+    assert (rsp["ecc_error"], rsp["rdata"]) == (0, new_word)
+
+
+@cocotb.test()
+async def test_uncorrectable_entry_and_word(dut):
+    """Two flipped bits in a list entry or a basket word end the pass without a check, count no outcome, wait for a
+    drain barrier and go on with the next basket. The host reads the stored data bits with ECC_ERROR, and after
+    the host rewrites the words the baskets are checked again."""
+    bench = await setup(dut, 35)
+    world = bench.world
+    await bench.bring_up()
+    bad_entry = bench.place_of(0, 3, 1)
+    bench.plant(MEM_LIST, 0, bad_entry, 2, 30)
+    word5 = basket_word(world.sets[0][5])
+    rsp = await bench.host(HOST_WRITE, TBL_SCRUB_BASKET, 5, word5, flip={"valid": 1, "two": 1, "bit0": 0, "bit1": 99})
+    assert bench.peek(MEM_BASKET, 0, 5) == ecc.flip(ecc.encode(word5, ecc.SCRUB_BASKET), 0, 99)
+    bench.env.rows[3].fields["nav_bid"] += 5
+    bench.env.rows[5].fields["coverage"] += 1
+    before = {number: dict(bench.env.rows[number].fields) for number in (3, 5)}
+
+    # Hold the barrier from the open of basket 3, whose pass ends on the bad entry
+    dut.scrub_enable.value = 1
+    await bench.hold_pass(3)
+    await bench.wait_for(lambda: [fix for fix in bench.env.fix_log if fix["basket"] == 3 and fix["op"] == FIX_ABORT],
+                         WATCHDOG, "abort of basket 3")
+    await ClockCycles(dut.clk, 200)
+    assert not bench.opens_of(4), "the next basket opened before the drain barrier"
+    bench.hold_barrier(False)
+    await bench.wait_for(lambda: bench.opens_of(4), WATCHDOG, "next basket after the barrier")
+    dut.scrub_enable.value = 0
+    await bench.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
+    await bench.scrub_until(bench.outcomes() + POPULATED + 2)
+    counts = bench.counts()
+    assert counts[EV_ORDER] == 0 and counts[EV_RETRY] == 0 and counts[EV_CORRECT] == 0, f"{counts}"
+    for number in (3, 5):
+        ops = [fix["op"] for fix in bench.env.fix_log if fix["basket"] == number]
+        assert FIX_CHECK not in ops and ops[:2] == [FIX_OPEN, FIX_ABORT], f"basket {number} saw {ops}"
+        assert bench.env.rows[number].fields == before[number], f"basket {number} row changed"
+    assert bench.reports_of(MEM_LIST, 0, bad_entry, uncorrectable=1), "bad entry not reported"
+    assert bench.reports_of(MEM_BASKET, 0, 5, uncorrectable=1), "bad word not reported"
+    log(dut, "baskets 3 and 5 ended without a check and the scrubber moved on")
+
+    # The host reads the stored data bits
+    rsp = await bench.host(HOST_READ, TBL_SCRUB_LIST0, bad_entry)
+    stored = bench.peek(MEM_LIST, 0, bad_entry) & ((1 << ecc.SCRUB_ENTRY) - 1)
+    assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 1, stored), f"entry read {rsp}"
+    rsp = await bench.host(HOST_READ, TBL_SCRUB_BASKET, 5)
+    stored = bench.peek(MEM_BASKET, 0, 5) & ((1 << ecc.SCRUB_BASKET) - 1)
+    assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 1, stored), f"word read {rsp}"
+
+    # Rewrite the words, and both baskets are corrected in the next round
+    await bench.host(HOST_WRITE, TBL_SCRUB_LIST0, bad_entry, bench.entry_words[(0, bad_entry)])
+    await bench.host(HOST_WRITE, TBL_SCRUB_BASKET, 5, word5)
+    await bench.scrub_until(bench.outcomes() + BASKETS)
+    assert bench.counts()[EV_CORRECT] == 2, f"{bench.counts()}"
+    bench.check_rows(range(POPULATED), "after the repair")
+
+
+@cocotb.test()
+async def test_leg_ecc_bad_retry(dut):
+    """A scrub read answered with an uncorrectable leg word ends the pass without a check and counts RETRY. The
+    scrubber goes on with the next basket and checks the basket again in the next round."""
+    bench = await setup(dut, 36)
+    await bench.bring_up()
+    bad = bench.own_keys[2]
+    holders = [number for number, _ in bench.world.members(bad)]
+    assert holders == [2], f"leg {bad} is in baskets {holders}"
+    bench.env.bad_legs = {bad}
+    bench.env.rows[2].fields["nav_ask"] += 9
+    before = dict(bench.env.rows[2].fields)
+    await bench.scrub_until(POPULATED + 2)
+    counts = bench.counts()
+    assert counts[EV_RETRY] == 1 and counts[EV_CORRECT] == 0 and counts[EV_ORDER] == 0, f"{counts}"
+    ops = [(fix["basket"], fix["op"]) for fix in bench.env.fix_log if fix["basket"] in (2, 3)]
+    assert ops[:4] == [(2, FIX_OPEN), (2, FIX_ABORT), (3, FIX_OPEN), (3, FIX_CHECK)], f"passes {ops}"
+    assert bench.env.rows[2].fields == before, "basket 2 changed"
+
+    # The next round checks it
+    bench.env.bad_legs = set()
+    await bench.scrub_until(bench.outcomes() + BASKETS)
+    assert bench.counts()[EV_CORRECT] == 1 and bench.counts()[EV_RETRY] == 1, f"{bench.counts()}"
+    bench.check_rows(range(POPULATED), "after the next round")
+
+
+@cocotb.test()
+async def test_rebuild_passes(dut):
+    """A pass over a rebuilding basket is a rebuild. Its check always writes, sets the slot mask and counts and
+    clears rebuilding, and counts neither PASS nor CORRECT. One that ends without a check leaves the basket
+    rebuilding for the next round."""
+    bench = await setup(dut, 37)
+    await bench.bring_up()
+    rows = bench.env.rows
+    rebuilding = [0, 1, 2, 4, 6]
+    for number in rebuilding:
+        rows[number].rebuilding = 1
+    rows[1].fields["nav_bid"] += 3
+    rows[3].fields["coverage"] += 2
+    speculative = [entry.key for entry in bench.world.sets[0][6].entries if not entry.etf][:2]
+    mark_speculative(bench, speculative, 5)
+    bench.env.rows[6].fields = bench.world.expected(6)
+    bad_entry = bench.place_of(0, 4)
+    bench.plant(MEM_LIST, 0, bad_entry, 5, 6)
+
+    await bench.scrub_until(POPULATED + 2)
+    counts = bench.counts()
+    checks = {fix["basket"]: fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK and fix["basket"] < POPULATED}
+    assert counts[EV_CORRECT] == 1, f"only basket 3 is corrected, counted {counts}"
+    assert bench.env.rebuilds == 4, f"{bench.env.rebuilds} rebuilds"
+    for number in (0, 1, 2, 6):
+        assert checks[number]["rebuild"] == 1 and rows[number].rebuilding == 0, f"basket {number} not rebuilt"
+    assert 4 not in checks and rows[4].rebuilding == 1, "basket 4 left its rebuild"
+    assert unpack_counts(checks[6]["slot_count"])[5] == len(speculative), "slot counts of the rebuild"
+    assert rows[6].slot_counts[5] == len(speculative) and rows[6].slot_mask >> 5 & 1, "mask of the rebuild"
+    assert counts[EV_PASS] >= POPULATED - 5, f"{counts}"
+    log(dut, f"four baskets rebuilt, basket 4 still rebuilding, outcomes {counts}")
+
+    # Repair the entry, and the next round rebuilds basket 4
+    await bench.host(HOST_WRITE, TBL_SCRUB_LIST0, bad_entry, bench.entry_words[(0, bad_entry)])
+    rebuilds = bench.env.rebuilds
+    await bench.scrub_until(bench.outcomes() + BASKETS)
+    assert bench.env.rebuilds == rebuilds + 1 and rows[4].rebuilding == 0
+    for key in speculative:
+        bench.world.leg(key).speculative = False
+    rows[6].slot_mask = 0
+    bench.check_rows(range(POPULATED), "after the rebuilds")

@@ -44,7 +44,15 @@ module sng_scrubber_chk
     input logic                                note_busy,
     input logic                                note_spoils_new,
     input logic                                note_spoils_held,
-    input logic                                note_hold
+    input logic                                note_hold,
+    input logic                                word_bad,
+    input logic                                patrol_write,
+    input logic                                patrol_dirty,
+    input logic                                host_list_write,
+    input logic      [SCRUB_ENTRY_CODE_W-1:0]  host_list_code,
+    input logic                                host_basket_write,
+    input logic      [SCRUB_BASKET_CODE_W-1:0] host_basket_code,
+    input logic                                host_flip
 );
 
   localparam int unsigned ROB_DEPTH = 8;
@@ -104,8 +112,6 @@ module sng_scrubber_chk
   assert property ((fix_done_valid & ~(BANKS'(1) << bank_sel)) == '0);
   a_fix_swap_only_in_swap :
   assert property (fix_valid && fix.swap |-> swap_active);
-  a_fix_counts_only_in_swap :
-  assert property (fix_valid && !fix.swap |-> fix.slot_count == '0);
   a_fix_pass_number :
   assert property (fix_valid |-> fix.pass == pass);
   a_check_after_barrier :
@@ -186,6 +192,68 @@ module sng_scrubber_chk
       pass_open
   ));
 
+  // Init sweep within its bound
+  localparam int unsigned SWEEP_LIMIT = 5120;
+
+  logic [12:0] since_reset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (!init_done) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  a_sweep_bound :
+  assert property (!init_done |-> 32'(since_reset_q) < SWEEP_LIMIT);
+
+  // A bad basket word never reaches a check, and a rebuild counts no outcome
+  a_no_check_on_bad_word :
+  assert property (fix_valid && (fix.op == FIX_CHECK) |-> !word_bad);
+  a_rebuild_uncounted :
+  assert property (fix_answer && (fix.op == FIX_CHECK) && fix_done[bank_sel].rebuild |=>
+      !events[EV_SCRUB_PASS] && !events[EV_SCRUB_CORRECT]);
+  a_rebuild_only_on_check :
+  assert property (fix_answer && fix_done[bank_sel].rebuild |-> fix.op != FIX_ABORT);
+
+  // Patrol write-backs never follow a host write to their row
+  a_writeback_clean :
+  assert property (patrol_write |-> !patrol_dirty);
+
+  // Host writes store code words, broken only by an armed flip
+  logic list_fixed;
+  logic list_bad;
+  logic basket_fixed;
+  logic basket_bad;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sng_secded_dec #(
+      .DATA_W(SCRUB_ENTRY_W)
+  ) u_list_dec (
+      .code         (host_list_code),
+      .data         (),
+      .code_fixed   (),
+      .corrected    (list_fixed),
+      .uncorrectable(list_bad)
+  );
+
+  sng_secded_dec #(
+      .DATA_W(SCRUB_BASKET_W)
+  ) u_basket_dec (
+      .code         (host_basket_code),
+      .data         (),
+      .code_fixed   (),
+      .corrected    (basket_fixed),
+      .uncorrectable(basket_bad)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  a_host_list_code :
+  assert property (host_list_write && !host_flip |-> !list_fixed && !list_bad);
+  a_host_basket_code :
+  assert property (host_basket_write && !host_flip |-> !basket_fixed && !basket_bad);
+
   // Leg reads: only in an open pass, held until taken, answered only when asked, queues within depth
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     a_leg_in_pass :
@@ -251,5 +319,13 @@ bind sng_scrubber sng_scrubber_chk #(
     .note_busy       (note.busy),
     .note_spoils_new (note_hit_new),
     .note_spoils_held(note_hit_held),
-    .note_hold       (note.hold)
+    .note_hold       (note.hold),
+    .word_bad        (word_bad_q),
+    .patrol_write    (patrol_issue && patrol_writing),
+    .patrol_dirty    (patrol_dirty_q),
+    .host_list_write (|host_list_use && host_write),
+    .host_list_code  (host_list_code),
+    .host_basket_write(|host_basket_use && host_write),
+    .host_basket_code(host_basket_code),
+    .host_flip       (host_req.flip.valid)
 );

@@ -6,7 +6,17 @@ module sng_scrubber_cov
     input logic                      clk,
     input logic                      rst_n,
     input logic [EV_SCRUB_COUNT-1:0] events,
-    input logic                      hold
+    input logic                      hold,
+    input logic [               1:0] list_valid,
+    input logic [               1:0][1:0] list_reader,
+    input logic [               1:0] list_corrected,
+    input logic [               1:0] list_bad,
+    input logic [               1:0] basket_valid,
+    input logic [               1:0][1:0] basket_reader,
+    input logic [               1:0] basket_corrected,
+    input logic [               1:0] basket_bad,
+    input logic                      writeback_dropped,
+    input logic                      rebuild_pass
 );
 
   // Outcome of each pass
@@ -33,6 +43,37 @@ module sng_scrubber_cov
     end
   end
 
+  // Errors found, by reader, memory and class
+  covergroup cg_scrub_ecc with function sample (int unsigned reader, int unsigned mem, int unsigned error);
+    cp_reader: coverpoint reader {bins pass = {0}; bins patrol = {1}; bins host = {2};}
+    cp_mem: coverpoint mem {bins list = {0}; bins basket = {1};}
+    cp_error: coverpoint error {bins corrected = {0}; bins uncorrectable = {1};}
+    x_reader_mem_error: cross cp_reader, cp_mem, cp_error;
+  endgroup
+
+  cg_scrub_ecc u_ecc = new();
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int set = 0; set < 2; set++) begin
+        if (list_valid[set] && (list_corrected[set] || list_bad[set])) begin
+          u_ecc.sample(list_reader[set], 0, list_bad[set]);
+        end
+        if (basket_valid[set] && (basket_corrected[set] || basket_bad[set])) begin
+          u_ecc.sample(basket_reader[set], 1, basket_bad[set]);
+        end
+      end
+    end
+  end
+
+  // Patrol write-back dropped after a newer write
+  c_writeback_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) writeback_dropped);
+
+  // Rebuild outside a swap
+  c_rebuild_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuild_pass);
+
   // Table command held over a check
   c_command_held :
   cover property (@(posedge clk) disable iff (!rst_n) hold ##1 !hold);
@@ -40,8 +81,18 @@ module sng_scrubber_cov
 endmodule
 
 bind sng_scrubber sng_scrubber_cov u_cov (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .events(events),
-    .hold  (note.hold)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .events           (events),
+    .hold             (note.hold),
+    .list_valid       ({list_arrive[1].valid, list_arrive[0].valid}),
+    .list_reader      ({list_arrive[1].reader, list_arrive[0].reader}),
+    .list_corrected   (list_dec_corrected),
+    .list_bad         (list_dec_bad),
+    .basket_valid     ({basket_track_q[1].valid, basket_track_q[0].valid}),
+    .basket_reader    ({basket_track_q[1].reader, basket_track_q[0].reader}),
+    .basket_corrected (basket_dec_corrected),
+    .basket_bad       (basket_dec_bad),
+    .writeback_dropped((patrol_q == PATROL_WRITE) && patrol_dirty_q),
+    .rebuild_pass     (fix_answer && (fix_q.op == FIX_CHECK) && !swapping_q && fix_done[bank_sel].rebuild)
 );
