@@ -492,6 +492,23 @@ async def test_ecc_gap_request(dut):
     state = await env.read_channel(1, 9)
     assert state["gap_epoch"] == unsynced["gap_epoch"] + 1 and not state["synced"], state
 
+    log(env, "a channel owned by an unverdicted frame keeps its owner and S, and the commit still applies")
+    await env.set_channel(0, 7, 40)
+    owner = env.frame(A0, [40, 41], channel=7)
+    await env.run(12)
+    before = await env.read_channel(0, 7)
+    assert before["owned"] and before["speculative"] == 42 and before["committed"] == 40, before
+    env.gap_request(3, 0, 7, A0)
+    await wait_for(env, lambda: len(env.gap_declared) == 3, 40, "gap of the owned channel")
+    state = await env.read_channel(0, 7)
+    assert state["gap_epoch"] == before["gap_epoch"] + 1, state
+    for name in ("committed", "speculative", "synced", "owned"):
+        assert state[name] == before[name], f"{name} changed: {before} -> {state}"
+    env.verdict(A0, owner)
+    await env.settle(quiet=4)
+    state = await env.read_channel(0, 7)
+    assert state["committed"] == 42 == state["speculative"] and not state["owned"], state
+
     log(env, "the next record of the channel carries the new stamp")
     f = env.frame(A0, [100], channel=5)
     env.verdict(A0, f)
