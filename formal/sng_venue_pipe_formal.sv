@@ -159,31 +159,10 @@ module sng_venue_pipe_formal
     end
   end
 
-  // A gap request stays offered until it is taken, and names a channel of the proof
-  logic ecc_waiting_q;
-  logic [CHAN_W-1:0] ecc_channel_q;
-  logic ecc_lane_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_waiting_q <= 1'b0;
-      ecc_channel_q <= '0;
-      ecc_lane_q <= 1'b0;
-    end else begin
-      ecc_waiting_q <= ecc_valid && !ecc_take;
-      ecc_channel_q <= ecc_channel;
-      ecc_lane_q <= ecc_lane;
-    end
-  end
-
+  // A gap request names a channel of the proof, and may change or drop while it waits, which the pipe allows
   always_comb begin
-    if (started_q && rst_n) begin
-      if (ecc_waiting_q) begin
-        assume (ecc_valid && ecc_channel == ecc_channel_q && ecc_lane == ecc_lane_q);
-      end
-      if (ecc_valid) begin
-        assume (32'(ecc_channel) < PROOF_CHANNELS);
-      end
+    if (started_q && rst_n && ecc_valid) begin
+      assume (32'(ecc_channel) < PROOF_CHANNELS);
     end
   end
 
