@@ -209,7 +209,7 @@ module sng_venue_pipe_formal
       cover (lane_events[0][EV_TRACK_DUPLICATE] || lane_events[1][EV_TRACK_DUPLICATE]);
       cover (take.valid && take.verdict && take.kill);
       cover (lane_events[0][EV_TRACK_GAP] || lane_events[1][EV_TRACK_GAP]);
-      cover (ecc_take && |u_pipe.gap_due);
+      cover (ecc_take && head_valid[0] && u_pipe.age_q[0] >= HOLD_W'(2));
       cover (u_pipe.accept && u_pipe.declares_gap[u_pipe.sel] && ecc_valid);
       cover (killed_once_q[0] && lane_events[1][EV_TRACK_APPLIED] && u_pipe.chan_q[0].committed != '0);
     end

@@ -105,7 +105,6 @@ module sng_venue_pipe
   logic        [   LPV-1:0]                    same_cycle_verdict;
   logic                                        stage_free;
   logic                                        note_free;
-  logic        [   LPV-1:0]                    gap_due;
   logic                                        ecc_turn_q;
 
   // Granted record; its lane and first-record flag are implied by the lane index and the open frame
@@ -124,39 +123,16 @@ module sng_venue_pipe
     return LANE_W'(VENUE * LPV + index);
   endfunction
 
-  // Find the heads that would declare a gap if the note register were theirs
-  // This repeats the gap row of the classification below without the note, so that the request arbiter does not
-  // depend on its own outcome.
-  always_comb begin
-    logic [CHAN_W-1:0] ci;
-    logic              committed;
-    logic              opens;
-    logic              stalls;
-
-    for (int x = 0; x < LPV; x++) begin
-      ci = head[x].body.channel[CHAN_W-1:0];
-      committed = known_q[x][VERDICT_TABLE_W'(head[x].frame)] && !kill_q[x][VERDICT_TABLE_W'(head[x].frame)];
-      opens = !(open_q[x] && open_frame_q[x] == head[x].frame);
-      stalls = (head[x].body.rtype inside {REC_QUOTE, REC_TRADE, REC_HALT, REC_RESUME, REC_SNAPSHOT})
-          && !((!fwd_valid || fwd_ready) && (!opens || !tag_busy[x][head[x].frame[TAG_FRAME_W-1:0]]));
-      gap_due[x] = enable && head_valid[x] && !pop_q[x] && committed && !stalls
-          && head[x].body.channel < CHANNEL_W'(CHANS) && !(host_write && host_channel == ci)
-          && chan_q[ci].synced && !chan_q[ci].owned && head[x].body.seq > chan_q[ci].speculative
-          && age_q[x] >= gap_hold;
-    end
-  end
-
-  // Give the note register to a slice's gap request or to a lane's own gap, taking turns when both wait
+  // Give the note register to a waiting gap request of a slice every other cycle, so that a lane's own gap waits at
+  // most one cycle for it and the request at most one cycle for the lanes
   assign note_free = !note_valid || note_ready;
-  assign ecc_take = ecc_valid && note_free && (ecc_turn_q || !(|gap_due));
+  assign ecc_take = ecc_valid && note_free && ecc_turn_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ecc_turn_q <= 1'b1;
-    end else if (ecc_take && |gap_due) begin
       ecc_turn_q <= 1'b0;
-    end else if (accept && declares_gap[sel] && ecc_valid) begin
-      ecc_turn_q <= 1'b1;
+    end else begin
+      ecc_turn_q <= ecc_valid && !ecc_take;
     end
   end
 

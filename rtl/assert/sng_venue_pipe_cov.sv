@@ -135,7 +135,8 @@ bind sng_venue_pipe sng_venue_pipe_cov u_cov (
     .gap_held     (age_q[sel] != '0),
     .ecc_gap      (ecc_take),
     .ecc_gap_waits(accept && declares_gap[sel] && ecc_valid),
-    .ecc_gap_first(ecc_take && |gap_due),
+    .ecc_gap_first(ecc_take && ((head_valid[0] && age_q[0] >= gap_hold)
+                                || (head_valid[1] && age_q[1] >= gap_hold))),
     .verdict_valid(verdict_valid),
     .verdict      (verdict)
 );
