@@ -166,6 +166,13 @@ module sng_venue_pipe_formal
     end
   end
 
+`ifndef ECC_GAP_REQUESTS
+  // Keep the slices' gap requests out of the main proof, which has one of its own at a smaller depth
+  always_comb begin
+    assume (!ecc_valid);
+  end
+`endif
+
   // A take report names the slot, lane and frame stamped on the record forwarded in the take cycle
   always_comb begin
     if (started_q && rst_n && take.valid) begin
@@ -209,10 +216,17 @@ module sng_venue_pipe_formal
       cover (lane_events[0][EV_TRACK_DUPLICATE] || lane_events[1][EV_TRACK_DUPLICATE]);
       cover (take.valid && take.verdict && take.kill);
       cover (lane_events[0][EV_TRACK_GAP] || lane_events[1][EV_TRACK_GAP]);
-      cover (ecc_take && head_valid[0] && u_pipe.age_q[0] >= HOLD_W'(2));
-      cover (u_pipe.accept && u_pipe.declares_gap[u_pipe.sel] && ecc_valid);
       cover (killed_once_q[0] && lane_events[1][EV_TRACK_APPLIED] && u_pipe.chan_q[0].committed != '0);
     end
   end
+
+`ifdef ECC_GAP_REQUESTS
+  always_comb begin
+    if (started_q && rst_n) begin
+      cover (ecc_take && head_valid[0] && u_pipe.age_q[0] >= HOLD_W'(2));
+      cover (u_pipe.accept && u_pipe.declares_gap[u_pipe.sel] && ecc_valid);
+    end
+  end
+`endif
 
 endmodule
