@@ -1089,6 +1089,15 @@ async def test_ecc_double_errors(dut):
     assert bench.fails_seen == fails + 1
     dut._log.info("insert with both way 0 places bad failed after %d moves", rsp["moves"])
 
+    # The patrol reports the bad places and writes none of them back
+    bad_places = {bad_loc, (0, blocked0, 0), (0, blocked0, 1)}
+    reports = await patrol_round(bench)
+    assert report_places(reports) == {(loc, 1) for loc in bad_places}, f"patrol reported {report_places(reports)}"
+    for loc in sorted(bad_places):
+        rsp = await bench.read_loc(loc)
+        assert rsp["ecc_error"] == 1 and rsp["entry"] == bench.model.stored_data(loc), f"read {loc}: {rsp}"
+    dut._log.info("patrol reported %d bad places and left their stored bits as they were", len(bad_places))
+
     # Symbol writes repair the bad places
     await bench.write(bad_loc, 0)
     await bench.write((0, blocked0, 0), pack_entry((fillers[2], 22)))
