@@ -142,7 +142,7 @@ module sng_symbol_update
     for (int unsigned position = 0; position < CODE_W; position++) begin
       req_flip[position] = host.req.flip.valid
                            && ((32'(host.req.flip.bit0) == position)
-                               || (host.req.flip.two && (32'(host.req.flip.bit1) == position)));
+                               ^ (host.req.flip.two && (32'(host.req.flip.bit1) == position)));
     end
   end
 

@@ -952,7 +952,7 @@ async def test_ecc_single_errors(dut):
     bench.stable_legs[ident] = 700
     dut._log.info("chain over victims with single errors: %d moves", rsp["moves"])
 
-    flip_sets = [(0,), (37,), (63,), (64,), (75,), (76,), (77,), (80,), (83,), (84,), (3, 200), (100,)]
+    flip_sets = [(0,), (37,), (63,), (64,), (75,), (76,), (77,), (80,), (83,), (84,), (3, 200), (100,), (5, 5)]
     flipped = []
     for number, flips in enumerate(flip_sets):
         member = bench.new_id()
