@@ -985,7 +985,9 @@ async def test_ecc_single_errors(dut):
         bench.queue.append(make_record(bench.rng, member))
     for _ in range(1500):
         bench.queue.append(make_record(bench.rng, bench.rng.choice(pool)))
+    bench.out_stall = 0.3
     await bench.drain()
+    bench.out_stall = 0.0
     reports = bench.take_reports()
     assert all(not uncorrectable for _, _, uncorrectable in reports), "uncorrectable report for a single error"
     found = {loc for _, loc, _ in reports}

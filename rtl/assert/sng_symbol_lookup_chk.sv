@@ -175,9 +175,9 @@ module sng_symbol_lookup_chk
   a_refuse_forced :
   assert property (lookup_room && !in_ready |-> (engine_wait == 7'd64) || (patrol_wait == 7'd64) || hold);
 
-  // Misses follow a lookup
+  // Misses follow a lookup, or a record held for its corrected words
   a_miss_after_lookup :
-  assert property (miss_event |-> $past(look_valid));
+  assert property (miss_event |-> $past(look_valid || hold));
 
 endmodule
 
