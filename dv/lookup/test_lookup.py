@@ -952,7 +952,7 @@ async def test_ecc_single_errors(dut):
     bench.stable_legs[ident] = 700
     dut._log.info("chain over victims with single errors: %d moves", rsp["moves"])
 
-    flip_sets = [(0,), (37,), (63,), (64,), (75,), (76,), (77,), (80,), (83,), (84,), (3, 200), (100,)]
+    flip_sets = [(0,), (37,), (63,), (64,), (75,), (76,), (77,), (80,), (83,), (84,), (3, 200), (100,), (5, 5)]
     flipped = []
     for number, flips in enumerate(flip_sets):
         member = bench.new_id()
@@ -985,7 +985,9 @@ async def test_ecc_single_errors(dut):
         bench.queue.append(make_record(bench.rng, member))
     for _ in range(1500):
         bench.queue.append(make_record(bench.rng, bench.rng.choice(pool)))
+    bench.out_stall = 0.3
     await bench.drain()
+    bench.out_stall = 0.0
     reports = bench.take_reports()
     assert all(not uncorrectable for _, _, uncorrectable in reports), "uncorrectable report for a single error"
     found = {loc for _, loc, _ in reports}
@@ -1088,6 +1090,15 @@ async def test_ecc_double_errors(dut):
         await RisingEdge(dut.clk)
     assert bench.fails_seen == fails + 1
     dut._log.info("insert with both way 0 places bad failed after %d moves", rsp["moves"])
+
+    # The patrol reports the bad places and writes none of them back
+    bad_places = {bad_loc, (0, blocked0, 0), (0, blocked0, 1)}
+    reports = await patrol_round(bench)
+    assert report_places(reports) == {(loc, 1) for loc in bad_places}, f"patrol reported {report_places(reports)}"
+    for loc in sorted(bad_places):
+        rsp = await bench.read_loc(loc)
+        assert rsp["ecc_error"] == 1 and rsp["entry"] == bench.model.stored_data(loc), f"read {loc}: {rsp}"
+    dut._log.info("patrol reported %d bad places and left their stored bits as they were", len(bad_places))
 
     # Symbol writes repair the bad places
     await bench.write(bad_loc, 0)
