@@ -382,6 +382,7 @@ def table_cases(basket, target):
         ("leg configuration", HOST_WRITE, TBL_LEG_CONFIG, 5, 0),
         ("symbol insert", HOST_INSERT, TBL_SYMBOL, 0, 0),
         ("symbol delete", HOST_DELETE, TBL_SYMBOL, 0, 0),
+        ("symbol write", HOST_WRITE, TBL_SYMBOL, 6, 0),
         ("indirection", HOST_WRITE, TBL_INDIRECT, 9, 0),
     ]
     harmless = [
@@ -1449,3 +1450,87 @@ async def test_rebuild_passes(dut):
         bench.world.leg(key).speculative = False
     rows[6].slot_mask = 0
     bench.check_rows(range(POPULATED), "after the rebuilds")
+
+
+@cocotb.test()
+async def test_swap_bad_words(dut):
+    """A swap pass that meets an uncorrectable entry or basket word of the new set leaves its basket on the new set
+    and rebuilding. Once the host rewrites the words, the next ordinary pass over the basket is a rebuild."""
+    bench = await setup(dut, 38)
+    if not bench.shadow:
+        await bench.bring_up()
+        await bench.check_swap_ignored()
+        return
+    world = bench.world
+    await bench.bring_up()
+    bad_entry = bench.place_of(1, 2, 1)
+    bench.plant(MEM_LIST, 1, bad_entry, 11, 47)
+    bench.plant(MEM_BASKET, 1, 6, 3, 64)
+    await bench.pulse_swap()
+    await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
+    await ClockCycles(dut.clk, 2)
+    counts = bench.counts()
+    assert counts[EV_SWAP] == 1 and counts[EV_ORDER] == 0 and counts[EV_RETRY] == 0, f"{counts}"
+    assert all(bench.read_set_sel()), "a basket stayed on set 0"
+    for number in (2, 6):
+        ops = [fix["op"] for fix in bench.env.fix_log if fix["basket"] == number]
+        assert ops == [FIX_OPEN, FIX_ABORT], f"basket {number} saw {ops}"
+        assert bench.env.rows[number].rebuilding == 1, f"basket {number} left rebuilding"
+    assert bench.reports_of(MEM_LIST, 1, bad_entry, uncorrectable=1), "bad entry of set 1 not reported"
+    assert bench.reports_of(MEM_BASKET, 1, 6, uncorrectable=1), "bad word of set 1 not reported"
+    bench.check_rows([number for number in range(POPULATED) if number not in (2, 6)], "after the swap")
+
+    # Repair both words, and the next round rebuilds the two baskets
+    await bench.host(HOST_WRITE, TBL_SCRUB_LIST1, bad_entry, bench.entry_words[(1, bad_entry)])
+    await bench.host(HOST_WRITE, TBL_SCRUB_BASKET, (1 << 10) | 6, basket_word(world.sets[1][6]))
+    rebuilds = bench.env.rebuilds
+    await bench.scrub_until(BASKETS)
+    assert bench.env.rebuilds == rebuilds + 2, f"{bench.env.rebuilds - rebuilds} rebuilds in the round"
+    assert bench.counts()[EV_CORRECT] == 0, f"{bench.counts()}"
+    bench.check_rows(range(POPULATED), "after the rebuilds")
+
+
+@cocotb.test()
+async def test_patrol_forced_during_pass(dut):
+    """The patrol takes a forced list cycle when a long pass keeps the list port busy, delaying the pass by at most
+    one read in 65. The pass stays exact and within its bound."""
+    bench = await setup(dut, 39)
+    basket = bench.world.sets[0][5]
+    keys = {entry.key for entry in basket.entries}
+    while len(keys) < 300:
+        key = (bench.rng.randrange(4), bench.rng.randrange(2560))
+        if key in keys:
+            continue
+        keys.add(key)
+        bid, ask = random_price(bench.rng)
+        bench.world.legs.setdefault(key, Leg(bid, ask, True))
+        basket.entries.append(Entry(key[0], key[1], random_weight(bench.rng)))
+    basket.entries = in_list_order(basket.entries)
+    await bench.bring_up()
+
+    forced = []
+
+    async def count_forced():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.u_scrub.patrol_force.value):
+                forced.append(bench.env.cycle)
+
+    watcher = cocotb.start_soon(count_forced())
+    dut.patrol_interval.value = 1
+    await bench.scrub_until(POPULATED + 2)
+    dut.patrol_interval.value = 0
+    watcher.cancel()
+    checks = [fix for fix in bench.env.fix_log if fix["op"] == FIX_CHECK and fix["basket"] == 5]
+    opens = bench.opens_of(5)
+    entries = len(basket.entries)
+    assert checks and forced, f"{len(checks)} checks of basket 5, {len(forced)} forced patrol cycles"
+    for fix in checks:
+        assert fix["read_span"] <= entries + entries // 65 + 2, f"{entries} reads took {fix['read_span']} cycles"
+    span = checks[0]["cycle"] - opens[0]["cycle"]
+    assert span <= 2 * entries + 2048, f"pass of {entries} entries took {span} cycles"
+    assert not bench.reports, f"clean tables reported {bench.reports[:4]}"
+    counts = bench.counts()
+    assert counts[EV_CORRECT] == 0 and counts[EV_RETRY] == 0, f"{counts}"
+    bench.check_rows(range(POPULATED), "passes beside the patrol")
+    log(dut, f"{len(forced)} forced patrol cycles, basket 5 read in {checks[0]['read_span']} cycles")

@@ -3,20 +3,20 @@
 module sng_scrubber_cov
   import sng_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [EV_SCRUB_COUNT-1:0] events,
-    input logic                      hold,
-    input logic [               1:0] list_valid,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [EV_SCRUB_COUNT-1:0]      events,
+    input logic                           hold,
+    input logic [               1:0]      list_valid,
     input logic [               1:0][1:0] list_reader,
-    input logic [               1:0] list_corrected,
-    input logic [               1:0] list_bad,
-    input logic [               1:0] basket_valid,
+    input logic [               1:0]      list_corrected,
+    input logic [               1:0]      list_bad,
+    input logic [               1:0]      basket_valid,
     input logic [               1:0][1:0] basket_reader,
-    input logic [               1:0] basket_corrected,
-    input logic [               1:0] basket_bad,
-    input logic                      writeback_dropped,
-    input logic                      rebuild_pass
+    input logic [               1:0]      basket_corrected,
+    input logic [               1:0]      basket_bad,
+    input logic                           writeback_dropped,
+    input logic                           rebuild_pass
 );
 
   // Outcome of each pass
