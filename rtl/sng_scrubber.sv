@@ -244,7 +244,7 @@ module sng_scrubber
   assign patrol_force   = patrol_want && (patrol_wait_q == PATROL_WAIT_W'(PATROL_WAIT));
   assign patrol_writing = patrol_q == PATROL_WRITE;
 
-  // Share the weight-set memories: the sweep, a forced patrol cycle, the host, the pass, then a free patrol cycle
+  // Share the weight-set memories, in the order sweep, forced patrol cycle, host, pass and free patrol cycle
   // Nothing reads set 1 in the lean build
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WEIGHT_SETS-1:0][      ENTRY_W-1:0] list_rd_data;
@@ -832,7 +832,7 @@ module sng_scrubber
   logic open_blocked;
   logic dot_stopped;
 
-  // Reason a pass ended without a check, other than a spoiling command
+  // Keep why a pass ended without a check, other than for a spoiling command
   typedef enum logic [1:0] {
     END_ORDER,
     END_TABLE,
@@ -994,7 +994,7 @@ module sng_scrubber
                   events[EV_SCRUB_ORDER] <= !abort_q && (end_q == END_ORDER);
                   state_q                <= ST_SETTLE;
                 end else begin
-                  // A rebuild counts neither outcome
+                  // Count no outcome for a rebuild
                   if (!swapping_q && !fix_done[bank_sel].rebuild) begin
                     events[EV_SCRUB_PASS]    <= !fix_done[bank_sel].mismatch;
                     events[EV_SCRUB_CORRECT] <= fix_done[bank_sel].mismatch;
