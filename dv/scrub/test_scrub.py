@@ -1238,6 +1238,20 @@ async def test_correctable_words(dut):
                                                                  ecc.SCRUB_ENTRY), "a pass wrote an entry back"
     log(dut, f"{len(bench.reports)} corrected reads reported, passes exact")
 
+    # The patrol writes the corrected words back
+    clean = {(MEM_LIST, address): ecc.encode(bench.entry_words[(0, address)], ecc.SCRUB_ENTRY)
+             for address in (planted_entry, flipped_entry)}
+    clean.update({(MEM_BASKET, number): ecc.encode(basket_word(world.sets[0][number]), ecc.SCRUB_BASKET)
+                  for number in (1, 3)})
+    for start in ((0, 0, min(planted_entry, flipped_entry) - 1), (1, 0, 0)):
+        await patrol_from(bench, *start)
+        dut.patrol_interval.value = 1
+        rows = [key for key in clean if key[0] == (MEM_BASKET if start[0] else MEM_LIST)]
+        await bench.wait_for(lambda: all(bench.peek(memory, 0, address) == clean[(memory, address)]
+                                         for memory, address in rows), 40 * WATCHDOG, "patrol write-backs")
+    dut.patrol_interval.value = 0
+    log(dut, "the patrol wrote the four words back")
+
 
 @cocotb.test()
 async def test_patrol_order_and_writeback(dut):
