@@ -57,10 +57,10 @@ module sng_scrubber_cov
     if (rst_n) begin
       for (int set = 0; set < 2; set++) begin
         if (list_valid[set] && (list_corrected[set] || list_bad[set])) begin
-          u_ecc.sample(list_reader[set], 0, list_bad[set]);
+          u_ecc.sample(32'(list_reader[set]), 0, 32'(list_bad[set]));
         end
         if (basket_valid[set] && (basket_corrected[set] || basket_bad[set])) begin
-          u_ecc.sample(basket_reader[set], 1, basket_bad[set]);
+          u_ecc.sample(32'(basket_reader[set]), 1, 32'(basket_bad[set]));
         end
       end
     end
