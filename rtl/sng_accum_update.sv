@@ -203,7 +203,7 @@ module sng_accum_update
 
     // A rebuild sets the counts from the reads plus the pass's own count changes
     corrected.slot_count = row_in.slot_count;
-    rebuild_mask            = mask_in;
+    rebuild_mask         = mask_in;
     if (rebuild) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         corrected.slot_count[slot] = (read_dropped[slot] ? '0 : op.slot_count[slot]) + held.slot_change[slot];
