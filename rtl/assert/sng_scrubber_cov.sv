@@ -3,20 +3,20 @@
 module sng_scrubber_cov
   import sng_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [EV_SCRUB_COUNT-1:0] events,
-    input logic                      hold,
-    input logic [               1:0] list_valid,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [EV_SCRUB_COUNT-1:0]      events,
+    input logic                           hold,
+    input logic [               1:0]      list_valid,
     input logic [               1:0][1:0] list_reader,
-    input logic [               1:0] list_corrected,
-    input logic [               1:0] list_bad,
-    input logic [               1:0] basket_valid,
+    input logic [               1:0]      list_corrected,
+    input logic [               1:0]      list_bad,
+    input logic [               1:0]      basket_valid,
     input logic [               1:0][1:0] basket_reader,
-    input logic [               1:0] basket_corrected,
-    input logic [               1:0] basket_bad,
-    input logic                      writeback_dropped,
-    input logic                      rebuild_pass
+    input logic [               1:0]      basket_corrected,
+    input logic [               1:0]      basket_bad,
+    input logic                           writeback_dropped,
+    input logic                           rebuild_pass
 );
 
   // Outcome of each pass
@@ -57,10 +57,10 @@ module sng_scrubber_cov
     if (rst_n) begin
       for (int set = 0; set < 2; set++) begin
         if (list_valid[set] && (list_corrected[set] || list_bad[set])) begin
-          u_ecc.sample(list_reader[set], 0, list_bad[set]);
+          u_ecc.sample(32'(list_reader[set]), 0, 32'(list_bad[set]));
         end
         if (basket_valid[set] && (basket_corrected[set] || basket_bad[set])) begin
-          u_ecc.sample(basket_reader[set], 1, basket_bad[set]);
+          u_ecc.sample(32'(basket_reader[set]), 1, 32'(basket_bad[set]));
         end
       end
     end
