@@ -13,6 +13,7 @@ all: $(PROOFS)
 # Run one proof file and accept nothing but a pass of every task
 $(PROOFS) $(SEPARATE):
 	@echo "formal: $@"
+	@rm -rf $@ $@_*
 	@if ! $(SBY) -f $@.sby > $@.log 2>&1; then grep -E "summary|ERROR" $@.log | tail -n 20; exit 1; fi
 	@set -e; found=0; for dir in $@ $@_*; do \
 	  [ -f "$$dir/config.sby" ] || continue; found=1; \
