@@ -5,8 +5,9 @@ module sng_fanout_builds
 #(
     parameter int unsigned BUILDS = 2
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic              clk,
+    input logic              rst_n,
+    input cfg_t [BUILDS-1:0] cfg,
 
     // Frame controller broadcast
     input slot_state_e [BUILDS-1:0][        SLOTS-1:0] slot_state,
@@ -42,6 +43,9 @@ module sng_fanout_builds
     output logic [BUILDS-1:0][      EPOCH_W-1:0] inhibit_epoch,
     output logic [BUILDS-1:0]                    sweep_done,
     output logic [BUILDS-1:0][SWEEP_TOKEN_W-1:0] sweep_done_token,
+
+    // ECC reports
+    output ecc_report_t [BUILDS-1:0][ECC_REPORTS-1:0] ecc_report,
 
     output logic [BUILDS-1:0] init_done
 );
@@ -115,12 +119,14 @@ module sng_fanout_builds
         .rst_n(rst_n)
     );
 
+    assign ecc_report[build] = ecc_if.report;
+
     sng_fanout #(
         .SHADOW_EN(build == 0)
     ) u_fanout (
         .clk      (clk),
         .rst_n    (rst_n),
-        .cfg      ('0),
+        .cfg      (cfg[build]),
         .ctl      (ctl),
         .walk_in  (walk_if),
         .upd_out  (upd_if),

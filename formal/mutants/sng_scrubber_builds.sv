@@ -51,6 +51,7 @@ module sng_scrubber_builds
     output logic      [BUILDS-1:0] host_rsp_valid,
     output host_rsp_t [BUILDS-1:0] host_rsp,
 
+    output ecc_report_t                  [BUILDS-1:0][   ECC_REPORTS-1:0] ecc_report,
     output logic                         [BUILDS-1:0][EV_SCRUB_COUNT-1:0] events,
     output sng_scrub_pkg::scrub_status_t [BUILDS-1:0]                     status,
     output logic                         [BUILDS-1:0]                     init_done
@@ -127,6 +128,8 @@ module sng_scrubber_builds
         .clk  (clk),
         .rst_n(rst_n)
     );
+
+    assign ecc_report[build] = ecc_if.report;
 
     sng_scrubber #(
         .SHADOW_EN(build == 0)
