@@ -224,6 +224,8 @@ module sng_leg_state_formal
       c_walked_freed : cover (u_dut.buf_free_valid && u_dut.u_buffer.walked_q[u_dut.s2.entry]);
       c_tick_held : cover (rec_valid && !rec_in.ready && u_dut.issue_hit && !u_dut.issue_open);
       c_killed_entry : cover (slot_q[0] == SLOT_KILL && u_dut.u_buffer.valid_q != '0);
+      c_corrected_hold : cover (u_dut.hold && u_dut.state_error);
+      c_record_dropped : cover (u_dut.s2_valid && u_dut.s2.ecc_drop);
     end
   end
 

@@ -1182,7 +1182,7 @@ async def test_ecc_scanner(dut):
     env = SliceEnv(dut)
     await env.start(prescale=0)
     base = env.dut.u_leg.u_scanner.scan_leg.value.to_unsigned() + 40
-    legs = [base, base + 1, base + 2, base + 3]
+    legs = [base, base + 1, base + 2, base + 3, base + 4]
     lists = Lists()
     for leg in legs:
         lists.add(leg, 20, 4, critical=1)
@@ -1194,13 +1194,15 @@ async def test_ecc_scanner(dut):
     assert env.dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < base, "setup too slow for the scanner"
 
     clean = {leg: ecc.decode(env.state_code(leg), STATE_BITS)[0] for leg in legs}
-    dut._log.info("plant errors ahead of the scanner at legs %d to %d", base, base + 3)
+    dut._log.info("plant errors ahead of the scanner at legs %d to %d", base, base + 4)
     env.plant("state", base, 17)
     env.plant("config", base, CONFIG_BITS + 1)
     env.plant("config", base + 1, 33)
     bad_word = ecc.flip(env.state_code(base + 2), 5, 6)
     env.plant("state", base + 2, 5, 6)
     env.plant("config", base + 3, 90)
+    bad_config = ecc.flip(env.config_code(base + 4), 50, 60)
+    env.plant("config", base + 4, 50, 60)
     replaced = LegConfig(band=BAND + 1, row0=env.model.config(base + 3).row0, count0=1)
     start = len(env.reports)
 
@@ -1214,7 +1216,7 @@ async def test_ecc_scanner(dut):
             env.model.cfg[base + 3] = replaced
             rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, base + 3, replaced.word())
             assert rsp["error"] == 0 and rsp["ecc_error"] == 0
-        if scanner.scan_leg.value.to_unsigned() > base + 4:
+        if scanner.scan_leg.value.to_unsigned() > base + 5:
             break
     assert overtaken, "the scanner visit of the last leg was not seen"
     await env.settle()
@@ -1225,9 +1227,12 @@ async def test_ecc_scanner(dut):
     check_clean_config(env, base + 1)
     check_clean_config(env, base + 3)
     assert env.state_code(base + 2) == bad_word, "the scanner wrote a leg with an uncorrectable word"
+    assert env.config_code(base + 4) == bad_config, "the scanner wrote an uncorrectable configuration"
+    check_clean_state(env, base + 4, clean[base + 4])
     assert reports_of(env, start, ECC_MEM_LEG_STATE, 0) == [(base, 0, 0)]
     assert reports_of(env, start, ECC_MEM_LEG_STATE, 1) == [(base + 2, 0, 0)]
     assert sorted(reports_of(env, start, ECC_MEM_LEG_CONFIG, 0)) == [(base, 0, 0), (base + 1, 0, 0), (base + 3, 0, 0)]
+    assert reports_of(env, start, ECC_MEM_LEG_CONFIG, 1) == [(base + 4, 0, 0)]
     assert env.event_count("STALE") == 0
 
 
