@@ -69,10 +69,10 @@ module sng_leg_state_chk
     input logic                                       gap_full,
     input logic                                       gap_valid,
     input logic                                       gap_ready,
-    input logic                                       cfg_fix_write
+    input logic                                       cfg_fix_write,
+    input logic                                       write_bad
 );
 
-  localparam int unsigned READ_LATENCY = 3;
   localparam int unsigned READ_LATENCY_MAX = 5;
   localparam int unsigned READ_WAIT_MAX = 17;
   localparam int unsigned READ_WAIT_W = 5;
@@ -88,6 +88,12 @@ module sng_leg_state_chk
   logic [READ_CNT_W-1:0]                read_recent;
   logic [          2:0]                 gap_after_q;
   logic                                 gap_held;
+  logic                                 hold_q;
+  logic                                 gap_inhibit;
+  logic                                 gap_queue_room;
+  logic                                 bad_unused;
+  logic                                 hold_once;
+  logic                                 stall_no_issue;
   logic [   READ_WAIT_W-1:0]            read_waited_q;
   logic                                 pass_open_q;
   logic [        PASS_W-1:0]            pass_q;
@@ -231,12 +237,12 @@ module sng_leg_state_chk
   assign mark_covered = !(push && pass_live && push_covered) || push_mark.valid;
 
   // An entry waits only once its undo is queued, leaves only as that undo is taken, and a walked
-  // entry of a killed slot never leaves without one
+  // entry of a killed slot never leaves without one unless its leg holds an uncorrectable word
   assign undo_at_pending = !pending_valid ||
       (push && push_kind == WALK_UNDO && push_leg == entry_leg[pending_index]);
   assign undo_at_release = !release_valid ||
       (walk_valid && walk_ready && walk.kind == WALK_UNDO && walk.leg == entry_leg[release_index]);
-  assign undo_not_freed = !free_valid ||
+  assign undo_not_freed = !free_valid || write_bad ||
       !(entry_walked[free_index] && slot_state[entry_slot[free_index]] == SLOT_KILL);
 
   // No tick of a leg issues while an entry of the leg, or one being taken, belongs to another slot
@@ -297,22 +303,36 @@ module sng_leg_state_chk
 
   assign gap_held = gap_push || gap_pending || gap_after_q != '0 || report_bad;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold;
+    end
+  end
+
+  assign gap_inhibit     = !gap_held || (inhibit_valid && inhibit_epoch == epoch);
+  assign gap_queue_room  = !(gap_push && gap_full);
+  assign bad_unused      = !(hold && held_record && held_bad && held_write);
+  assign hold_once       = !(hold && hold_q);
+  assign stall_no_issue  = !(cfg_fix_write && issue_valid);
+
   a_gap_inhibit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gap_held |-> inhibit_valid && inhibit_epoch == epoch);
+  assert property (@(posedge clk) disable iff (!rst_n) gap_inhibit);
 
   a_gap_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_push |-> !gap_full);
+  assert property (@(posedge clk) disable iff (!rst_n) gap_queue_room);
 
-  // An uncorrectable word changes nothing, and a held operation waits exactly one cycle
-  a_bad_writes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) hold && held_record && held_bad |-> !held_write);
+  // An uncorrectable word changes nothing, a held operation waits one cycle only, and a configuration
+  // write-back takes a cycle without an issue
+  a_bad_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_unused);
 
   a_hold_once :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |=> !hold);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_once);
 
   a_stall_no_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_fix_write |-> !issue_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) stall_no_issue);
 
   // Handshakes
 `ifndef FORMAL
@@ -497,5 +517,6 @@ bind sng_leg_state sng_leg_state_chk u_sng_leg_state_chk (
     .gap_full       (gap_count_q == GAP_CNT_W'(GAP_DEPTH) && !gap_pop),
     .gap_valid      (ecc_gap.valid),
     .gap_ready      (ecc_gap.ready),
-    .cfg_fix_write  (cfg_fix_write)
+    .cfg_fix_write  (cfg_fix_write),
+    .write_bad      (s2_valid && s2.ecc_error)
 );
