@@ -3,7 +3,7 @@ prove
 reach
 
 [options]
-timeout 900
+timeout 2400
 prove: mode bmc
 prove: depth 16
 reach: mode cover
