@@ -96,12 +96,14 @@ Open design points
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
   and at most one closed frame waiting for its verdict behind the open one.
 - The leg state proof (``make -C formal leg_state``) is bounded at 16 cycles from reset and is not part of
-  ``make formal``, because its bounded check and its cover run take about 2.5 and 8 minutes. It runs one
-  slice at 4 legs (a 4-cycle init sweep) with the full 16 speculation entries, two slots that the frame controller
-  frees only when the slice holds no work, and scrub reads of the slice's own legs. Only the checker's
-  single-expression invariants are proved. Its sequence and implication properties (``a_walk_stable``,
-  ``a_host_answer``, ``a_scrub_answer``, ``a_leave_after_undo``, ``a_record_waits`` and the handshake checks) are
-  checked in simulation only, because the proof front end reads neither.
+  ``make formal``. With the SECDED decoders its bounded check took 7 minutes on a loaded machine, and its cover run
+  reached every cover point but ``c_undo_taken`` and ``c_marked_undo`` within its 40-minute limit. Both are hit in
+  the slice bench. It runs one slice at 4 legs (a 4-cycle init sweep) with the full 16 speculation entries, two
+  slots that the frame controller frees only when the slice holds no work, and scrub reads of the slice's own legs.
+  Host writes may flip any bits of the words they store, so held reads and dropped records are part of the search.
+  Only the checker's single-expression invariants are proved. Its sequence and implication properties
+  (``a_walk_stable``, ``a_host_answer``, ``a_scrub_answer``, ``a_leave_after_undo``, ``a_record_waits`` and the
+  handshake checks) are checked in simulation only, because the proof front end reads neither.
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
 - A slot released during a swap pass restarts in the pass by timing. The scrubber drops the reads of the slot's
