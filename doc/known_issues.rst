@@ -96,9 +96,9 @@ Open design points
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
   and at most one closed frame waiting for its verdict behind the open one.
 - The leg state proof (``make -C formal leg_state``) is bounded at 16 cycles from reset and is not part of
-  ``make formal``. With the SECDED decoders its bounded check took 7 minutes on a loaded machine, and its cover run
-  reached every cover point but ``c_undo_taken`` and ``c_marked_undo`` within its 40-minute limit. Both are hit in
-  the slice bench. It runs one slice at 4 legs (a 4-cycle init sweep) with the full 16 speculation entries, two
+  ``make formal``. With the SECDED decoders its bounded check took 7 minutes on a loaded machine. Its cover run
+  does not finish within the 900 s limit of the proof file. Run with a 40-minute limit, it reached every cover point
+  but ``c_undo_taken`` and ``c_marked_undo``, which are both hit in the slice bench. It runs one slice at 4 legs (a 4-cycle init sweep) with the full 16 speculation entries, two
   slots that the frame controller frees only when the slice holds no work, and scrub reads of the slice's own legs.
   Host writes may flip any bits of the words they store, so held reads and dropped records are part of the search.
   Only the checker's single-expression invariants are proved. Its sequence and implication properties

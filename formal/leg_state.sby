@@ -3,7 +3,7 @@ prove
 reach
 
 [options]
-timeout 2400
+timeout 900
 prove: mode bmc
 prove: depth 16
 reach: mode cover
