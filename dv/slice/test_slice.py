@@ -302,9 +302,12 @@ async def test_suspect_and_snapshots(dut):
     env = SliceEnv(dut)
     await env.start()
     lists = Lists()
-    legs = [60, 61, 62]
+    # Place the legs ahead of the scanner, which moves on while the lists are swept
+    base = dut.u_leg.u_scanner.scan_leg.value.to_unsigned()
+    legs = [base + 60, base + 61, base + 62]
+    first, second, third = legs
     for leg in legs:
-        lists.add(leg, 30 + leg - 60, 9, critical=1)
+        lists.add(leg, 30 + leg - first, 9, critical=1)
     await configure(env, legs, lists, venue=1, channel=5)
     for leg in legs:
         record = quote(leg, REF, REF + 10, venue=1, channel=5)
@@ -312,9 +315,9 @@ async def test_suspect_and_snapshots(dut):
         env.send(record)
     await env.settle()
 
-    # Hold leg 62 in the speculation buffer across the sweep
+    # Hold the third leg in the speculation buffer across the sweep
     env.set_slot(6, SLOT_SPEC)
-    env.send(quote(62, REF + 20, REF + 30, venue=1, channel=5, spec=1, slot=6))
+    env.send(quote(third, REF + 20, REF + 30, venue=1, channel=5, spec=1, slot=6))
     await env.drain_records()
     env.model.channel_epoch[(1, 5)] = 1
     await env.pulse_gap(1, 5, 1)
@@ -322,12 +325,12 @@ async def test_suspect_and_snapshots(dut):
     dut.gap_sweep.value = 1
     start = env.cycle
     limit = 2560 * 16 + 2000
-    while dut.u_leg.u_scanner.scan_leg.value.to_unsigned() <= 62:
+    while dut.u_leg.u_scanner.scan_leg.value.to_unsigned() <= third:
         await RisingEdge(dut.clk)
     await env.cycles(64)
     assert dut.sweep_done.value == 0 or dut.sweep_done_token.value != 1
     losses = [w for w in env.walks if w["kind"] == WALK_STATUS and w["fresh"] == FRESH_LOSS]
-    assert sorted(w["leg"] for w in losses) == [60, 61], f"status walks {losses}"
+    assert sorted(w["leg"] for w in losses) == [first, second], f"status walks {losses}"
     assert env.inhibits, "loss of freshness raised no inhibit"
     dut._log.info("scanner passed the legs %d cycles into the sweep", env.cycle - start)
 
@@ -347,15 +350,15 @@ async def test_suspect_and_snapshots(dut):
     dut._log.info("sweep done %d cycles after the gap", env.cycle - start)
     dut.gap_sweep.value = 0
     await env.settle()
-    env.model.commit(quote(62, REF + 20, REF + 30, venue=1, channel=5, spec=1, slot=6))
+    env.model.commit(quote(third, REF + 20, REF + 30, venue=1, channel=5, spec=1, slot=6))
     env.set_slot(6, SLOT_FREE)
 
     cases = [
-        (quote(60, REF, REF, venue=1, channel=5, stamp=1), "SUSPECT"),
-        (Record(leg=60, rtype=REC_SNAPSHOT, px0=REF, px1=REF + 5, venue=1, channel=5, stamp=0), None),
-        (Record(leg=61, rtype=REC_SNAPSHOT, px0=REF, px1=REF + 5, flags=1, venue=1, channel=5, stamp=1), None),
-        (Record(leg=61, rtype=REC_RESUME, venue=1, channel=5, stamp=1), None),
-        (quote(61, REF + 1, REF + 6, venue=1, channel=5, stamp=1), None),
+        (quote(first, REF, REF, venue=1, channel=5, stamp=1), "SUSPECT"),
+        (Record(leg=first, rtype=REC_SNAPSHOT, px0=REF, px1=REF + 5, venue=1, channel=5, stamp=0), None),
+        (Record(leg=second, rtype=REC_SNAPSHOT, px0=REF, px1=REF + 5, flags=1, venue=1, channel=5, stamp=1), None),
+        (Record(leg=second, rtype=REC_RESUME, venue=1, channel=5, stamp=1), None),
+        (quote(second, REF + 1, REF + 6, venue=1, channel=5, stamp=1), None),
     ]
     for record, verdict in cases:
         got, _ = env.model.commit(record)
@@ -363,9 +366,9 @@ async def test_suspect_and_snapshots(dut):
         env.send(record)
     await env.settle()
     assert env.event_count("SUSPECT") == 1
-    state = await env.read_state(60)
+    state = await env.read_state(first)
     assert state["gap_epoch"] == 0 and state["counted_fresh"] == 0, "an older snapshot cleared the suspect state"
-    state = await env.read_state(61)
+    state = await env.read_state(second)
     assert state["gap_epoch"] == 1 and state["counted_fresh"] == 1 and state["halted"] == 0
     check_baskets(env)
     await check_legs(env, legs)
@@ -376,26 +379,29 @@ async def test_scanner_stale(dut):
     """The scanner marks a leg stale past its limit and a later quote makes it fresh again."""
     env = SliceEnv(dut)
     await env.start(prescale=0)
+    # Place the legs ahead of the scanner, which moves on while the lists are swept
+    base = dut.u_leg.u_scanner.scan_leg.value.to_unsigned()
+    stale, fresh = base + 40, base + 41
     lists = Lists()
-    lists.add(40, 100, 4, critical=1)
-    lists.add(41, 100, 6)
-    await configure(env, [40, 41], lists)
-    await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 40,
+    lists.add(stale, 100, 4, critical=1)
+    lists.add(fresh, 100, 6)
+    await configure(env, [stale, fresh], lists)
+    await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, stale,
                    LegConfig(band=BAND, stale_limit=200, row0=0, count0=1).word())
-    env.model.cfg[40].stale_limit = 200
-    for leg in (40, 41):
+    env.model.cfg[stale].stale_limit = 200
+    for leg in (stale, fresh):
         env.send(quote(leg, REF, REF))
     await env.settle()
-    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < 40, "setup too slow for the scanner"
-    while dut.u_leg.u_scanner.scan_leg.value.to_unsigned() <= 41:
+    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < stale, "setup too slow for the scanner"
+    while dut.u_leg.u_scanner.scan_leg.value.to_unsigned() <= fresh:
         await RisingEdge(dut.clk)
     await env.settle()
     status = [w for w in env.walks if w["kind"] == WALK_STATUS]
-    assert [(w["leg"], w["fresh"]) for w in status] == [(40, FRESH_LOSS)], f"status walks {status}"
+    assert [(w["leg"], w["fresh"]) for w in status] == [(stale, FRESH_LOSS)], f"status walks {status}"
     assert env.event_count("STALE") == 1
-    assert (await env.read_state(40))["stale"] == 1
-    assert (await env.read_state(41))["stale"] == 0
-    env.send(quote(40, REF + 1, REF + 1))
+    assert (await env.read_state(stale))["stale"] == 1
+    assert (await env.read_state(fresh))["stale"] == 0
+    env.send(quote(stale, REF + 1, REF + 1))
     await env.settle()
     assert env.walks[-1]["fresh"] == FRESH_GAIN
     assert env.bank.baskets[100].bad_critical == 0 and env.bank.baskets[100].coverage == 10
@@ -407,15 +413,17 @@ async def test_kill_after_scanner_skip(dut):
     env = SliceEnv(dut)
     await env.start()
     lists = Lists()
-    leg = 120
+    # Place the legs ahead of the scanner, which moves on while the lists are swept
+    base = dut.u_leg.u_scanner.scan_leg.value.to_unsigned()
+    leg, etf_leg = base + 120, base + 121
     lists.add(leg, 3, 17, critical=1)
     lists.add(leg, 4, -9)
-    lists.add(121, 3, 5)
-    lists.add(121, 4, 1000, etf=1)
-    await configure(env, [leg, 121], lists)
+    lists.add(etf_leg, 3, 5)
+    lists.add(etf_leg, 4, 1000, etf=1)
+    await configure(env, [leg, etf_leg], lists)
 
     # Commit a base price on both legs
-    for index in (leg, 121):
+    for index in (leg, etf_leg):
         record = quote(index, REF, REF + 100)
         env.model.commit(record)
         env.send(record)
@@ -445,7 +453,7 @@ async def test_kill_after_scanner_skip(dut):
 
     # Wait for the scanner to step over the buffered leg
     skipped = None
-    for _ in range(leg * 16 + 400):
+    for _ in range((leg - base) * 16 + 400):
         await RisingEdge(dut.clk)
         if scanner.scan_leg.value.to_unsigned() == leg and dut.u_leg.scan_advance.value == 1:
             skipped = dut.u_leg.scan_hit.value == 1
@@ -473,7 +481,7 @@ async def test_kill_after_scanner_skip(dut):
     env.set_slot(2, SLOT_FREE)
     check_updates(env, ticks + [undo], start=start)
     check_baskets(env)
-    await check_legs(env, [leg, 121])
+    await check_legs(env, [leg, etf_leg])
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -673,6 +681,7 @@ async def test_reset_mid_traffic(dut):
     rsp = HOST_RSP.unpack(dut.leg_rsp.value.to_unsigned())
     assert rsp["error"] == 0 and rsp["rdata"] == 0, "configuration survived the init sweep"
     await env.cycles(10)
+    await env.wait_init()
 
     env.walks.clear()
     env.updates.clear()
