@@ -165,7 +165,8 @@ module sng_fanout
 
   assign init_done = init_q;
   assign host_req  = host.req;
-  assign unused    = ^{read_walk_q.leg, read_walk_q.list, row_walk_q.leg, row_walk_q.list, host_req.wdata, cfg, row_data};
+  assign unused    = ^{read_walk_q.leg, read_walk_q.list, row_walk_q.leg, row_walk_q.list, host_req.wdata, cfg,
+      row_data};
 
   // Write the all-zero code word to every row of both sets
   always_ff @(posedge clk) begin
@@ -484,7 +485,7 @@ module sng_fanout
 
       if (patrol_grant || !patrol_pending) begin
         patrol_wait_q <= '0;
-      end else if (!patrol_force) begin
+      end else begin
         patrol_wait_q <= patrol_wait_q + 1'b1;
       end
     end
