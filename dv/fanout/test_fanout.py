@@ -362,6 +362,25 @@ async def test_uncorrectable_entry(dut):
         dut._log.info("leg %d: entry %d lost, inhibit at cycle %d, first later update at %s", leg, lost,
                       first[0], min(later) if later else None)
 
+    # The patrol reports every planted row and writes back only the row without an uncorrectable entry
+    env.clear()
+    last = max(flips)
+    dut.patrol_interval.value = 1
+    for _ in range(4 * (last + 2) + 100):
+        await RisingEdge(dut.clk)
+        if any(not p["write"] and p["row"] > last for p in env.patrol):
+            break
+    dut.patrol_interval.value = 0
+    await env.cycles(8)
+    got = sorted((r["addr"], r["uncorrectable"]) for r in env.reports)
+    want = sorted((2 * row + k, int(s == ecc.UNCORRECTABLE)) for row in flips
+                  for k, (_, s) in enumerate(env.memory.entries(0, row)) if s != ecc.CLEAN)
+    assert got == want, f"patrol reports {got}, want {want}"
+    written = sorted(p["row"] for p in env.patrol if p["write"])
+    assert written == [row for row in sorted(flips) if env.memory.repair(0, row)], f"patrol wrote back {written}"
+    assert not env.inhibits, "a patrol read raised the inhibit"
+    dut._log.info("patrol reported %d entries and wrote back rows %s", len(got), written)
+
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_host_reads(dut):
