@@ -298,7 +298,7 @@ module sng_fanout
 
   always_comb begin
     for (int unsigned i = 0; i < ROW_BITS; i++) begin
-      host_flip[i] = host_req.flip.valid && (32'(host_req.flip.bit0) == i ||
+      host_flip[i] = host_req.flip.valid && ((32'(host_req.flip.bit0) == i) ^
           (host_req.flip.two && 32'(host_req.flip.bit1) == i));
     end
   end

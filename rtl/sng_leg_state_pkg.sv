@@ -143,7 +143,7 @@ package sng_leg_state_pkg;
     if (flip.valid) begin
       mask[flip.bit0] = 1'b1;
       if (flip.two) begin
-        mask[flip.bit1] = 1'b1;
+        mask[flip.bit1] = !mask[flip.bit1];
       end
     end
     return mask;
