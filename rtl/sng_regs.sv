@@ -182,7 +182,8 @@ module sng_regs
   logic                                                     ecc_clear_event_q;
   logic                                                     ecc_uncorrectable;
   logic                                                     ecc_status_clear;
-  logic                                                     ecc_status_clear_q;
+  logic                                                     ecc_log_clear;
+  logic                                                     ecc_log_clear_q;
   logic                                                     ecc_rebuild;
   ecc_log_reg_t                                             corrected_log;
   ecc_log_reg_t                                             uncorrectable_log;
@@ -785,9 +786,10 @@ module sng_regs
   assign corrected_pick = pick_report(report_q, 1'b0);
   assign uncorrectable_pick = pick_report(report_q, 1'b1);
 
-  // Clear the sticky status on a write of 1 while it is set
-  assign ecc_status_clear = reg_write && is_register(reg_write_addr, REG_ECC_STATUS)
-      && write_bits[ECC_STATUS_UNCORRECTABLE] && ecc_uncorrectable;
+  // Clear the sticky status on a write of 1 while it is set, and the first-error log on any write of 1
+  assign ecc_log_clear = reg_write && is_register(reg_write_addr, REG_ECC_STATUS)
+      && write_bits[ECC_STATUS_UNCORRECTABLE];
+  assign ecc_status_clear = ecc_log_clear && ecc_uncorrectable;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -811,14 +813,14 @@ module sng_regs
       uncorrectable_pick_q.idle <= 1'b1;
       ecc_clear_all_q <= 1'b0;
       ecc_clear_one_q <= 1'b0;
-      ecc_status_clear_q <= 1'b0;
+      ecc_log_clear_q <= 1'b0;
     end else begin
       ecc_step_q <= ecc_step;
       corrected_pick_q <= corrected_pick;
       uncorrectable_pick_q <= uncorrectable_pick;
       ecc_clear_all_q <= counter_clear;
       ecc_clear_one_q <= reg_write && write_select[GROUP_ECC].hit;
-      ecc_status_clear_q <= ecc_status_clear;
+      ecc_log_clear_q <= ecc_log_clear;
     end
   end
 
@@ -882,10 +884,10 @@ module sng_regs
         corrected_log <= log_word(corrected_pick_q.mem, corrected_pick_q.slice, corrected_pick_q.set,
                                   corrected_pick_q.addr);
       end
-      if (ecc_status_clear_q) begin
+      if (ecc_log_clear_q) begin
         uncorrectable_log.valid <= 1'b0;
       end
-      if (!uncorrectable_pick_q.idle && (!uncorrectable_log.valid || ecc_status_clear_q)) begin
+      if (!uncorrectable_pick_q.idle && (!uncorrectable_log.valid || ecc_log_clear_q)) begin
         uncorrectable_log <= log_word(uncorrectable_pick_q.mem, uncorrectable_pick_q.slice,
                                       uncorrectable_pick_q.set, uncorrectable_pick_q.addr);
       end

@@ -1346,8 +1346,12 @@ async def test_ecc_status(dut):
     assert await raw_read(dut, log_addr) == first, "first uncorrectable error not logged"
     assert await raw_write(dut, status_addr, 1) == 0
     await ClockCycles(dut.clk, 3)
-    assert await raw_read(dut, log_addr) == first and not rebuilds, "a write of 1 while clear did something"
-    dut._log.info("symbol and scrubber errors set no status, a write while clear does nothing")
+    assert await raw_read(dut, log_addr) == first & 0x7FFFFFFF, "a write of 1 while clear kept the log's VALID"
+    assert await raw_read(dut, status_addr) == 0 and not rebuilds, "a write of 1 while clear rebuilt the baskets"
+    await drive_reports(dut, [(EU_LOOKUP + 2, 0, "SYMBOL", True, 0, 78)])
+    await ClockCycles(dut.clk, 4)
+    assert await raw_read(dut, log_addr) == first, "first uncorrectable error not logged after the clear"
+    dut._log.info("symbol and scrubber errors set no status, a write while clear only clears the log's VALID")
 
     # Each sticky memory sets the status and holds the inhibit within three cycles of its report
     for memory, unit in (("LEG_CONFIG", EU_LEG + 3), ("LEG_STATE", EU_LEG + 1), ("LIST", EU_FANOUT + 2)):
