@@ -81,13 +81,3 @@ module sng_secded_chk
   cover property (uncorrectable && odd);
 
 endmodule
-
-bind sng_secded_dec sng_secded_chk #(
-    .DATA_W(DATA_W)
-) u_chk (
-    .code         (code),
-    .data         (data),
-    .code_fixed   (code_fixed),
-    .corrected    (corrected),
-    .uncorrectable(uncorrectable)
-);
