@@ -512,7 +512,8 @@ ID takes the place of the first victim.
 
 The search fails when both slots of a bucket are already on the path, or when the bucket reached after the 32nd victim
 has no free slot. A failed insert changes nothing, ends with ``ERROR``, counts ``INSERT_FAIL`` and sets the
-insert-failure interrupt. Five IDs that share both buckets can never all be held, so the fifth insert fails.
+insert-failure interrupt. A place with an uncorrectable error is never taken as a victim, because its ID is unknown,
+and the search passes over it as over a place already on the path. Five IDs that share both buckets can never all be held, so the fifth insert fails.
 
 .. list-table:: Answer time of a table command, in cycles after the slice takes it
    :header-rows: 1
@@ -1022,7 +1023,15 @@ Correctable errors
 A reader uses the corrected word, so the block behaves exactly as it would without the error. The operation may take
 a few cycles longer. Each read that finds an error counts it in the ``CORRECTED`` counter of the memory, writes the
 memory, slice, weight set and address to ``ECC_CORR_LOG`` and sets the ``ECC_CORRECTED`` interrupt. A word read
-several times before it is repaired counts each time.
+several times before it is repaired counts each time. An operation counts and acts on the words it uses and no
+others: a record that chains on its leg's buffered values does not read the leg's stored state word, for example, and
+a walk does not check entry 1 of the last row of an odd-length list. During a swap a walk checks every entry it reads
+from either list before it keeps those of the right set.
+
+A read that finds an error, correctable or not, takes one or two cycles longer than a clean read. A lookup held in
+this way makes its slice refuse a record for a cycle. A symbol table command's answer grows by a cycle for each of its
+table reads that finds an error, and a leg state host command or scrub read is answered in 3 to 5 cycles instead of 3.
+A membership list command is answered 3 cycles after it is taken.
 
 The owner of a memory repairs it by writing the corrected word back.
 
@@ -1037,7 +1046,16 @@ The owner of a memory repairs it by writing the corrected word back.
   cycle in 65. When the row it read has a correctable error, the patrol writes the corrected row back.
 
 A write-back is dropped if any other write reached the same RAM row between the read and the write-back, so it never
-overwrites newer data in either half of a row.
+overwrites newer data in either half of a row. A write-back leaves an uncorrectable word in its row as it was, and
+the fan-out patrol writes back no row that holds one. A host command that rewrites one place of a symbol table bucket
+(an insert, a delete, a move or a symbol write) writes the other place back corrected in the same way.
+
+Each patrol starts at row 0 after reset and goes on where it stopped when ``PATROL_INTERVAL`` changes. The fan-out patrol
+reads list set 0 and then set 1, the lookup patrol way 0 and then way 1, and the scrubber's patrol the lists of set 0
+and set 1 and then the basket words of set 0 and set 1. In a build without shadow lists set 1 is left out, so the
+scrubber's round is 33,792 rows. A patrol has one row in flight, so a read that falls due while the last one is still
+pending is not queued. The forced cycles of a symbol table command and of the lookup patrol are separate, so both
+together can make a slice refuse two records in 65 cycles.
 
 A host read returns the corrected word and is not written back.
 
@@ -1086,12 +1104,25 @@ the memory and sets the ``ECC_UNCORRECTABLE`` interrupt. ``ECC_UNCORR_LOG`` hold
      - host read
      - the command ends with ``ECC_ERROR`` and returns the stored data bits as they are
 
+A record whose leg state word or configuration is uncorrectable is dropped before any other check of its type, killed
+slot included. The leg state keeps up to four gap requests. When that queue is full, lost records wait at the slice's
+input, so a sequencer that stops taking requests stops the slice. A commit whose leg configuration is uncorrectable
+writes its buffered values to leg memory and makes no status walk. An undo whose committed state word is uncorrectable
+cannot be formed, so the buffered entry leaves without a walk and the banks keep the killed frame's changes of that
+leg until the baskets are rebuilt (see below). A scrub read of an uncorrectable state word returns no values. A host
+read of an uncorrectable word sets ``ECC_ERROR`` but not ``ERROR``, and bit 166 of a leg state word still shows the
+speculation buffer. A reference write to a leg whose word has a correctable error repairs it.
+
 A gap declared for a lost record is handled as a gap that the sequencer declares itself. The channel's gap epoch
 advances, the slices learn of it, ``GAP`` counts on the lane that the record came from, the gap interrupt is set, and
 the trigger inhibit holds until every scanner has finished a sweep begun after the gap. The channel's sequence state
 does not change. The legs of the channel are then suspect until a snapshot rebuilds them, so a lost halt cannot leave
 its leg looking fresh. The slice holds the trigger inhibit from the cycle in which it loses the record until the gap's
-own inhibit has taken over.
+own inhibit has taken over. A request names a lane of the record's venue, and ``GAP`` counts there.
+
+An uncorrectable scrubber list entry or basket word counts only in the ECC counters. The pass has already opened in
+its bank, and it is aborted there. A bad leg read counts ``RETRY`` and the scrubber goes on with the next basket, so
+the basket is checked again in the next round.
 
 An uncorrectable error found in a membership list of either set, a leg state word or a leg configuration, by any
 reader, sets ``ECC_STATUS.UNCORRECTABLE``. While it is set, the trigger inhibit holds. It is in force at the resolver
@@ -1104,7 +1135,9 @@ rebuild, whose check always writes the recomputed values plus the capture row, s
 swap's check does, and clears rebuilding. A rebuild counts neither ``PASS`` nor ``CORRECT``. So each basket fires
 again once its own rebuild has been applied, and a pass that ends without a check leaves its basket rebuilding for the
 next round. While ``SCRUB_ENABLE`` is clear the baskets stay rebuilding, and you can end it for one basket by
-initializing its row with rebuilding clear. Writing 1 to the bit while it is clear does nothing.
+initializing its row with rebuilding clear. Writing 1 to the bit while it is clear changes nothing but ``VALID`` of
+``ECC_UNCORR_LOG``. A bank decides that a check is a rebuild when it applies the check, so a check applied in the
+cycle in which the baskets are marked rebuilding leaves its basket rebuilding.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -1115,8 +1148,17 @@ and, when ``TWO`` is set, bit ``BIT1`` as well. ``ARMED`` then clears. A refused
 nothing. The bit numbers count from bit 0 of the stored code word, check and parity bits included. For a list row they
 count over the whole row, bits 0 to 101, and for a symbol command they count over the place that the command writes
 for its own ID (an insert's new place, a delete's cleared place, or a symbol write's place). A bit number past the end
-of the word flips nothing. The commands that write are a write, an insert and a delete. A leg state write flips bits
-of the word it stores, also when it sets only the reference.
+of the word flips nothing, and with ``TWO`` set and ``BIT1`` equal to ``BIT0`` nothing is flipped. The commands that
+write are a write, an insert and a delete. A leg state write flips bits of the word it stores, also when it sets only
+the reference.
+
+The injection is used when the table window sends the command, before any hold by the scrubber, whether or not the
+table then refuses it. A command that the window itself refuses (an unknown table or operation, or an address past
+the end) leaves ``ARMED`` set. A write to ``ECC_INJECT`` with ``ARMED`` clear disarms it. ``TABLE`` may name a table
+without ECC, whose next write then uses the injection and flips nothing.
+
+The code corrects one flipped bit and detects two. Three or more flipped bits in one word can be taken for one and
+miscorrected, or for none.
 
 NAV publisher
 -------------
@@ -1515,8 +1557,8 @@ already present moves it to the new leg index. A search or delete of an absent I
 
 A write takes an address with bit 15 clear and stores bits 76:0 of ``TBL_DATA`` (ID, leg index, valid) as the whole
 place, whatever the place held. It is meant for repairing a place with an uncorrectable error, and writing it with
-valid clear empties the place. A write with bit 15 set ends with ``ERROR``. A write answers like a read of the place,
-with the new entry.
+valid clear empties the place. A write with bit 15 set ends with ``ERROR``, and a write leaves ``TBL_DATA`` unchanged.
+It takes as long as a read of one place.
 
 .. list-table:: Response word
    :header-rows: 1
@@ -1853,7 +1895,8 @@ Requests that meet
    * - patrol read and a lookup or walk
      - the patrol waits for a free cycle, or takes a forced one after 64 cycles
    * - uncorrectable error and a write of 1 to ``ECC_STATUS.UNCORRECTABLE`` in one cycle
-     - the bit stays set
+     - the bit stays set, every basket is still marked rebuilding, and the error is logged as the first after the
+       clear
    * - counter event and clear in one cycle
      - counter reads 1
    * - interrupt event and its write-one-to-clear in one cycle
