@@ -88,7 +88,8 @@ class ListMemory:
     def write(self, set_index, row, word, flips=()):
         data0, data1 = split_row(word)
         code = ecc.encode(data0, ENTRY_BITS) | (ecc.encode(data1, ENTRY_BITS) << CODE_BITS)
-        for bit in set(flips):
+        # A bit named twice is flipped twice, so it keeps its value
+        for bit in flips:
             if bit < ROW_BITS:
                 code ^= 1 << bit
         self.rows[set_index][row] = code
