@@ -6,12 +6,13 @@ from .hashes import bucket_hash, slice_hash
 from .state import Entry, LegConfig, Leg, BasketConfig, Basket, Tables
 from .inav import InavModel, Trigger
 from .checks import OutputChecker
+from .protection import Protection, Word
 from .scrub import ScrubEntry, ScrubTables, in_order, pass_bound, recompute, sorted_entries
 
 __all__ = [
     "Record", "QUOTE", "TRADE", "HALT", "RESUME", "SNAPSHOT", "HEARTBEAT", "FLAG_HALTED",
     "FrameCheck", "FrameOutcome", "LaneFilter", "LaneTiming", "bucket_hash", "slice_hash",
     "Entry", "LegConfig", "Leg", "BasketConfig", "Basket", "Tables",
-    "InavModel", "Trigger", "OutputChecker",
+    "InavModel", "Trigger", "OutputChecker", "Protection", "Word",
     "ScrubEntry", "ScrubTables", "in_order", "pass_bound", "recompute", "sorted_entries",
 ]

@@ -3,8 +3,11 @@
 from collections import Counter, defaultdict, deque
 from dataclasses import dataclass, field
 
+from . import protection as ecc_words
+from .hashes import bucket_hash
 from .inhibit import GapInhibit, HELD, UNKNOWN
 from .parser import FrameCheck, LaneFilter
+from .protection import Protection, UNCORRECTABLE
 from .records import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, KNOWN_TYPES
 from .state import ACC_BITS, Tables, wrap_signed, SCALED_BITS
 
@@ -12,6 +15,9 @@ LANES = 4
 CHANNELS = 64
 TAG_FRAME_BITS = 6
 GAP_EPOCH_MASK = 0xFFFF
+
+# Cycles from the model taking a frame to its slice losing a record to an uncorrectable word, at most
+LOSS_LATENCY = 256
 BUY, SELL = 0, 1
 
 
@@ -123,6 +129,9 @@ class InavModel:
         self.trigger_enable = True
         self.exact = True                       # every evaluation is predicted exactly
         self.log = []
+        self.protection = Protection(self.counters)
+        self.list_rows = {}                     # (slice, leg, weight set) -> first list row
+        self.symbol_places = {}                 # (slice, instrument) -> (way, bucket, slot)
 
     # Frames at the lanes
     def frame(self, lane: int, data: bytes, mac_error: bool = False, timing=None) -> Frame:
@@ -214,6 +223,64 @@ class InavModel:
         for name in ("coverage", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask"):
             setattr(basket, name, 0)
 
+    # Memory protection
+    def clear_ecc_status(self):
+        """A write of 1 to ECC_STATUS.UNCORRECTABLE: while it was set, every basket starts rebuilding."""
+        if not self.protection.clear_status():
+            return False
+        for basket in self.tables.baskets.values():
+            basket.rebuilding = True
+        return True
+
+    def rebuilt(self, number):
+        """The basket's rebuild has been applied, as the test saw in view 3 of its row.
+
+        The ports show a rebuild only through the rebuilding bit, so the test tells the model when it
+        has seen the bit clear, and the row is then the recompute from the committed legs.
+        """
+        self.resync(number)
+        self.tables.baskets[number].rebuilding = False
+
+    def scanner_sweep(self, slices=range(4)):
+        self.protection.scanner_sweep(slices)
+
+    def patrol(self, memories=None):
+        if memories is None:
+            self.protection.patrol()
+        else:
+            self.protection.patrol(memories)
+
+    def _lose(self, record, venue, slice_index):
+        """A record lost to an uncorrectable word: ECC_DROP, and a gap without a sequence change."""
+        self.counters.add(("slice", slice_index, "ECC_DROP"))
+        channel = self.channels[(venue, record.channel)]
+        channel.gap_epoch = (channel.gap_epoch + 1) & GAP_EPOCH_MASK
+        self.counters.add(("track", venue, "GAP"))
+        now = self.clock()
+        self.inhibit.declare(now, now + LOSS_LATENCY)
+        self._note(f"{record} lost to an uncorrectable word, gap declared on venue {venue} channel {record.channel}")
+        self._update_epochs(venue, record.channel, channel.gap_epoch)
+
+    def _lookup_words(self, slice_index, instrument):
+        if not self.protection.flips:
+            return ()
+        return tuple(ecc_words.symbol_place(slice_index, way, bucket_hash(instrument, way), slot)
+                     for way in (0, 1) for slot in (0, 1))
+
+    def _walk_words(self, key):
+        """(entry, code word) of every entry a walk of the leg reads, in list order."""
+        leg = self.tables.legs[key]
+        walked = []
+        for weight_set in (0, 1):
+            first = self.list_rows.get((key[0], key[1], weight_set))
+            for index, entry in enumerate(leg.config.lists[weight_set]):
+                if self.tables.baskets[entry.basket].weight_set != weight_set:
+                    continue
+                word = None if first is None else ecc_words.list_entry(key[0], weight_set, first + index // 2,
+                                                                        index % 2)
+                walked.append((entry, word))
+        return walked
+
     # Tracker
     def _run_tracker(self):
         progress = True
@@ -286,13 +353,43 @@ class InavModel:
         for entry in self.tables.entries(key):
             frame.baskets.add(entry.basket)
 
+        # A killed record may or may not reach the words it would read
+        words = (ecc_words.leg_config(*key), ecc_words.leg_state(*key))
+        words += self._lookup_words(slice_index, record.instrument)
+        words += tuple(word for _, word in self._walk_words(key) if word is not None)
+        for word in words:
+            state = self.protection.state(word)
+            if state != ecc_words.CLEAN:
+                self.counters.maybe(("ecc", word.memory, "CORRECTED" if state == ecc_words.CORRECTED
+                                     else "UNCORRECTABLE"))
+
     def _slice(self, record, frame, venue, stamp):
         slice_index, key = self._locate(record)
+
+        # A bad place never matches, and a miss beside one loses the record
+        places = self._lookup_words(slice_index, record.instrument)
+        found = self.protection.read(*places) if places else {}
+        bad = {word for word, state in found.items() if state == UNCORRECTABLE}
+        if key is not None and bad:
+            place = self.symbol_places.get((slice_index, record.instrument))
+            if place is not None and ecc_words.symbol_place(slice_index, *place) in bad:
+                key = None
         if key is None:
-            self.counters.add(("slice", slice_index, "LOOKUP_MISS"))
+            if bad:
+                self._lose(record, venue, slice_index)
+            else:
+                self.counters.add(("slice", slice_index, "LOOKUP_MISS"))
             return
         leg = self.tables.legs[key]
         frame.legs.add(key)
+
+        # Read the leg's configuration and state words
+        state_word = ecc_words.leg_state(*key)
+        if self.protection.flips:
+            words = (ecc_words.leg_config(*key), state_word)
+            if UNCORRECTABLE in self.protection.read(*words).values():
+                self._lose(record, venue, slice_index)
+                return
         if leg.config.venue != venue or leg.config.channel != record.channel:
             self.counters.add(("slice", slice_index, "CHANNEL"))
             return
@@ -304,6 +401,7 @@ class InavModel:
         if rtype in (QUOTE, TRADE) and stamp != leg.gap_stamp:
             self.counters.add(("slice", slice_index, "SUSPECT"))
             return
+        self.protection.repair(state_word)
         reason = None
         if rtype in (QUOTE, TRADE, SNAPSHOT) and not leg.reference_valid:
             reason = "NO_REFERENCE"
@@ -355,8 +453,20 @@ class InavModel:
     def _apply_walk(self, leg, d_bid, d_ask, fresh_change, frame, key=None, status=False):
         key = key or next(k for k, v in self.tables.legs.items() if v is leg)
         gap_state = self.inhibit_state()
-        inhibited = fresh_change < 0 or gap_state == HELD
-        for entry in self.tables.entries(key):
+        inhibited = fresh_change < 0 or gap_state == HELD or self.protection.uncorrectable
+        walked = self._walk_words(key)
+
+        # Read the entries; a lost entry makes no update and raises the inhibit ahead of the next ones
+        lost = set()
+        if self.protection.flips:
+            for position, (_, word) in enumerate(walked):
+                if word is not None and self.protection.read(word)[word] == UNCORRECTABLE:
+                    lost.add(position)
+        first_lost = min(lost, default=None)
+
+        for position, (entry, _) in enumerate(walked):
+            if position in lost:
+                continue
             basket = self.tables.baskets[entry.basket]
             if frame is not None:
                 frame.baskets.add(entry.basket)
@@ -379,8 +489,11 @@ class InavModel:
             etf = after[4:] if entry.etf else None
             delta = tuple(a - b for a, b in zip(after[:4], before[:4]))
             self.history[entry.basket].append(Step(frame, before, delta, etf))
-            self._evaluate(entry.basket, basket, frame, inhibited, can_fire=not status,
-                           window=gap_state == UNKNOWN)
+
+            # An update ahead of a lost entry may or may not meet the inhibit
+            held = inhibited or (first_lost is not None and position > first_lost)
+            window = gap_state == UNKNOWN or (first_lost is not None and position < first_lost and not inhibited)
+            self._evaluate(entry.basket, basket, frame, held, can_fire=not status, window=window)
 
     def _evaluate(self, number, basket, frame, inhibited, can_fire, window=False):
         conditions = basket.conditions()

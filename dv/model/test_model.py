@@ -10,6 +10,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 
 from model import BasketConfig, FrameCheck, InavModel  # noqa: E402
+from model import protection as words  # noqa: E402
+from model.protection import LEG_CONFIG, LEG_STATE, LIST, SYMBOL, Protection, decode_log  # noqa: E402
+from memories import list_layout, symbol_layout  # noqa: E402
 from scenario import Universe  # noqa: E402
 from steps import P, pair  # noqa: E402
 from wire import VLAN_BYTES, FrameFaults  # noqa: E402
@@ -359,3 +362,199 @@ def test_cut_frame_at_udp_byte_8(vlan):
         assert cut_reason(vlan, cut, udp_length=8 + 32 + 4) == "KILL_LENGTH"
         assert cut_reason(vlan, cut, ip_checksum=True) == "DROP_IP_HEADER"
     assert cut_reason(vlan, 64) == "KILL_TRUNC"
+
+
+# Memory protection
+def protected(seed, clock=None):
+    """Basket 0 of L against E and basket 1 of K against F on other channels, with the lists and places known."""
+    u = Universe(seed=seed)
+    pair(u, 0, coverage=10)
+    pair(u, 1, member="K", etf="F", channel=2, etf_channel=3, coverage=10)
+    model = start(u)
+    model.list_rows = list_layout(u)
+    model.symbol_places = symbol_layout(u)
+    if clock is not None:
+        model.clock = clock
+    return u, model
+
+
+def key_of(u, name):
+    item = u.instruments[name]
+    return item.slice, item.leg
+
+
+def ecc_counts(model, memory):
+    return tuple(model.counters.bounds(("ecc", memory, kind)) for kind in ("CORRECTED", "UNCORRECTABLE"))
+
+
+def test_injection_counts_bits_over_the_row():
+    guard = Protection(InavModel(start_tables()).counters)
+    row = (words.list_entry(1, 0, 7, 0), words.list_entry(1, 0, 7, 1))
+    guard.arm(3, 50, 51)
+    flips = guard.write(3, row)
+    assert flips == {row[0]: {50}, row[1]: {0}}
+    assert guard.state(row[0]) == guard.state(row[1]) == "corrected"
+    guard.arm(3, 60, 101)
+    guard.write(3, row)
+    assert guard.state(row[0]) == "clean" and guard.state(row[1]) == "uncorrectable"
+    guard.arm(3, 102)
+    assert guard.write(3, row) == {} and not guard.flips
+    guard.arm(2, 3)
+    assert guard.write(3, row) == {} and guard.armed, "a write to another table leaves the injection armed"
+    guard.refused(2)
+    assert guard.armed is None
+    assert words.CODE_WIDTH[LIST] == 51
+
+
+def start_tables():
+    u = Universe(seed=30)
+    pair(u, 0)
+    return u.build_tables()
+
+
+def test_correctable_list_entry_changes_no_result():
+    u, model = protected(31)
+    clean_u, clean = protected(31)
+    key = key_of(u, "L")
+    entry = words.list_entry(key[0], 0, model.list_rows[(*key, 0)], 0)
+    model.protection.arm(3, 9)
+    model.protection.write(3, (entry, words.list_entry(key[0], 0, entry.address // 2, 1)))
+    for universe, target in ((u, model), (clean_u, clean)):
+        for records in ([universe.quote("E", P - 200, P + 50)], [universe.quote("L", P, P + 100)],
+                        [universe.quote("L", P + 100, P + 200)]):
+            target.frame(0, universe.frame(0, records).data)
+    assert model.expected_triggers() == clean.expected_triggers() and model.expected_triggers()
+    assert model.tables.baskets[0].fields() == clean.tables.baskets[0].fields()
+    assert ecc_counts(model, LIST) == ((2, 2), (0, 0)), "each walk that reads the word counts it"
+    assert model.protection.corrected_log == entry.log and model.protection.irq_corrected
+    assert not model.protection.uncorrectable
+
+    # The patrol writes the word back, and the next round finds nothing
+    model.patrol()
+    model.patrol()
+    assert ecc_counts(model, LIST) == ((3, 3), (0, 0)) and not model.protection.flips
+
+
+def test_uncorrectable_list_entry_inhibits_until_rebuilt():
+    u, model = protected(32)
+    key = key_of(u, "L")
+    row = model.list_rows[(*key, 0)]
+    pair_words = (words.list_entry(key[0], 0, row, 0), words.list_entry(key[0], 0, row, 1))
+    model.frame(0, u.frame(0, [u.quote("E", P - 200, P + 50)]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    assert model.expected_triggers() == []
+    before = model.tables.baskets[0].fields()
+    model.protection.arm(3, 4, 60 - 51)
+    model.protection.write(3, pair_words)
+    model.protection.arm(3, 2, 7)
+    model.protection.write(3, pair_words)
+
+    # The entry makes no update, and the inhibit blocks what would fire
+    model.frame(0, u.frame(0, [u.quote("L", P + 100, P + 200)]).data)
+    assert model.tables.baskets[0].fields() == before
+    assert model.protection.uncorrectable and model.protection.irq_uncorrectable
+    assert model.protection.uncorrectable_log == pair_words[0].log
+    model.frame(0, u.frame(0, [u.quote("E", P - 300, P - 10)]).data)
+    assert model.expected_triggers() == []
+    assert model.counters.bounds(("out", 0, "BLOCKED")) == (1, 1)
+    assert ecc_counts(model, LIST) == ((0, 0), (1, 1))
+
+    # Repair, clear, rebuild and recover
+    model.protection.write(3, pair_words)
+    assert model.clear_ecc_status()
+    assert all(basket.rebuilding for basket in model.tables.baskets.values())
+    assert not model.protection.uncorrectable_log >> 31
+    model.frame(0, u.frame(0, [u.quote("L", P + 110, P + 210)]).data)
+    assert model.expected_triggers() == [], "a rebuilding basket never fires"
+    model.rebuilt(0)
+    model.frame(0, u.frame(0, [u.quote("L", P + 120, P + 220)]).data)
+    assert [(t.basket, t.side) for t in model.expected_triggers()] == [(0, 0)]
+    assert model.tables.baskets[0].fields() == model.tables.expected_basket(0)
+    assert not model.clear_ecc_status(), "a clear while the bit is clear does nothing"
+
+
+def test_uncorrectable_leg_word_loses_the_record_with_a_gap():
+    clock = [100]
+    u, model = protected(33, clock=lambda: clock[0])
+    key = key_of(u, "L")
+    for records in ([u.quote("E", P - 200, P + 50)], [u.quote("L", P - 400, P - 300)]):
+        model.frame(0, u.frame(0, records).data)
+    fired = len(model.expected_triggers())
+    fresh = model.tables.baskets[0].bad_critical
+    model.protection.arm(2, 170, 3)
+    model.protection.write(2, (words.leg_state(*key),))
+    lost = u.halt("L")
+    model.frame(0, u.frame(0, [lost]).data)
+    leg = model.tables.legs[key]
+    assert model.counters.bounds(("slice", key[0], "ECC_DROP")) == (1, 1)
+    assert model.counters.bounds(("track", 0, "GAP")) == (1, 1)
+    assert model.counters.bounds(("track", 0, "APPLIED")) == (3, 3)
+    assert not leg.halted and leg.suspect and not leg.fresh
+    assert model.tables.baskets[0].bad_critical == fresh + 1
+    assert model.channels[(0, 0)].next_seq == lost.seq + 1 and model.channels[(0, 0)].gap_epoch == 1
+    assert model.protection.uncorrectable and ecc_counts(model, LEG_STATE) == ((0, 0), (1, 1))
+    clock[0] = 2000
+    assert model.inhibit_state() == "held"
+
+    # A quote on another channel meets the inhibit, the next quote of the leg is suspect
+    model.frame(0, u.frame(0, [u.quote("F", P - 200, P - 10)]).data)
+    model.frame(0, u.frame(0, [u.quote("K", P, P + 100)]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    assert model.counters.bounds(("slice", key[0], "ECC_DROP")) == (2, 2), "the word still loses records"
+    model.protection.write(2, (words.leg_state(*key),))
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    assert model.counters.bounds(("slice", key[0], "SUSPECT")) == (1, 1)
+    assert model.counters.bounds(("track", 0, "DUPLICATE")) == (0, 0)
+    assert len(model.expected_triggers()) == fired
+    assert model.counters.bounds(("out", 0, "BLOCKED")) == (1, 1)
+
+
+def test_correctable_leg_state_is_repaired_by_the_record():
+    u, model = protected(34)
+    key = key_of(u, "L")
+    model.protection.arm(2, 166)
+    model.protection.write(2, (words.leg_state(*key),))
+    model.protection.arm(1, 5)
+    model.protection.write(1, (words.leg_config(*key),))
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    assert ecc_counts(model, LEG_STATE) == ((1, 1), (0, 0))
+    assert ecc_counts(model, LEG_CONFIG) == ((1, 1), (0, 0))
+    assert model.protection.corrected_log == words.leg_state(*key).log, "the lower memory code is logged"
+    assert set(model.protection.flips) == {words.leg_config(*key)}
+    model.scanner_sweep()
+    model.scanner_sweep()
+    assert ecc_counts(model, LEG_CONFIG) == ((2, 2), (0, 0)) and not model.protection.flips
+    assert model.tables.legs[key].bid == P
+
+
+def test_bad_symbol_place_misses_only_its_own_id():
+    u, model = protected(35)
+    slice_index, _ = key_of(u, "L")
+    place = model.symbol_places[(slice_index, u.instruments["L"].ident)]
+    model.protection.arm(0, 80, 84)
+    model.protection.write(0, (words.symbol_place(slice_index, *place),))
+    model.frame(0, u.frame(0, [u.quote("E", P - 200, P + 50)]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    assert model.counters.bounds(("slice", slice_index, "ECC_DROP")) == (1, 1)
+    assert model.counters.bounds(("slice", slice_index, "LOOKUP_MISS")) == (0, 0)
+    assert model.counters.bounds(("track", 0, "GAP")) == (1, 1)
+    assert not model.protection.uncorrectable, "the symbol table never sets ECC_STATUS"
+    assert ecc_counts(model, SYMBOL)[1] == (1, 1)
+    assert decode_log(model.protection.uncorrectable_log)["address"] == words.symbol_place(slice_index,
+                                                                                          *place).address
+
+
+def test_logs_take_the_lowest_memory_then_slice():
+    guard = Protection(InavModel(start_tables()).counters)
+    found = [words.leg_config(0, 4), words.leg_state(2, 9), words.leg_state(1, 9)]
+    for word in found:
+        guard.flips[word] = frozenset({1})
+    guard.read(*found)
+    assert guard.corrected_log == words.leg_state(1, 9).log
+    guard.flips = {word: frozenset({1, 2}) for word in found}
+    guard.read(found[0])
+    guard.read(found[1])
+    assert guard.uncorrectable_log == found[0].log, "the first uncorrectable error is kept"
+    assert guard.clear_status() and guard.uncorrectable_log == found[0].log & ~(1 << 31)
+    guard.read(found[1])
+    assert guard.uncorrectable_log == found[1].log

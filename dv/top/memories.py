@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass
 
+from cuckoo import CuckooTable
+
 RAM_MODULES = ("sng_ram_1rw", "sng_ram_1rw_tree", "sng_ram_1r1w")
 
 
@@ -76,3 +78,25 @@ def find_word(rams, address, predicate):
             if word is not None and predicate(word):
                 hits.append(ram)
     return hits
+
+
+def list_layout(universe):
+    """First list row of every leg and weight set, as the universe's bring-up writes the lists."""
+    next_row = [[0] * 4, [0] * 4]
+    rows = {}
+    for weight_set in (0, 1):
+        for name, entries in universe.lists[weight_set].items():
+            item = universe.instruments[name]
+            rows[(item.slice, item.leg, weight_set)] = next_row[weight_set][item.slice]
+            next_row[weight_set][item.slice] += (len(entries) + 1) // 2
+    return rows
+
+
+def symbol_layout(universe):
+    """Place of every inserted ID, from the insert order of the universe's bring-up."""
+    tables = [CuckooTable() for _ in range(4)]
+    for name, item in universe.instruments.items():
+        if name not in universe.held:
+            tables[item.slice].insert(item.ident)
+    return {(slice_index, ident): place for slice_index, table in enumerate(tables)
+            for ident, place in table.place_of.items()}
