@@ -2,6 +2,7 @@
 
 import random
 
+import ecc
 from cocotb.triggers import ClockCycles
 
 from env import cycle_now
@@ -143,11 +144,62 @@ class StatusWatch:
         return self.samples[-1] if self.samples else None
 
 
+# Code words of each preloaded RAM row: (data width, words in the row)
+ROW_FORMATS = {
+    "leg_config": (ecc.LEG_CONFIG, 1),
+    "leg_state": (ecc.LEG_STATE, 1),
+    "list": (ecc.LIST_ENTRY, 2),
+    "scrub_list": (ecc.SCRUB_ENTRY, 1),
+    "scrub_basket": (ecc.SCRUB_BASKET, 1),
+    "basket_config": (None, 1),
+}
+
+
+def row_format(name):
+    kind = name.rstrip("0123456789_")
+    return ROW_FORMATS[kind]
+
+
+def stored_row(name, word):
+    """The RAM row that holds a table word: each code word in ascending order of its address from bit 0."""
+    data_width, count = row_format(name)
+    if data_width is None:
+        return word
+    row = 0
+    code_width = ecc.code_width(data_width)
+    for index in range(count):
+        data = (word >> (index * data_width)) & ((1 << data_width) - 1)
+        row |= ecc.encode(data, data_width) << (index * code_width)
+    return row
+
+
+def row_width(name, width=None):
+    data_width, count = row_format(name)
+    return width if data_width is None else count * ecc.code_width(data_width)
+
+
+def table_word(name, row):
+    """(table word, worst decode state) of a RAM row."""
+    data_width, count = row_format(name)
+    if data_width is None:
+        return row, ecc.CLEAN
+    word = 0
+    worst = ecc.CLEAN
+    code_width = ecc.code_width(data_width)
+    for index in range(count):
+        data, state = ecc.decode(row >> (index * code_width), data_width)
+        word |= data << (index * data_width)
+        if state == ecc.UNCORRECTABLE or (state == ecc.CORRECTED and worst == ecc.CLEAN):
+            worst = state
+    return word, worst
+
+
 class Preloader:
     """Writes tables straight into their RAM models, where the host port is too slow.
 
-    Each table's RAM is found by writing one word through the table window and looking for it, so
-    the preload refuses to run when a RAM does not hold the word as the specification gives it.
+    Each table's RAM is found by writing one word through the table window and looking for the
+    row of code words that the specification gives for it, so the preload refuses to run when a
+    RAM does not store the table word in that format.
     """
 
     def __init__(self, dut, host, log):
@@ -163,13 +215,15 @@ class Preloader:
         await self.host.table(table, OP_WRITE, address if command_address is None else command_address,
                               slice_index, word)
         await ClockCycles(self.dut.clk, 4)
-        stored = word & ((1 << width) - 1)
+        stored = stored_row(name, word & ((1 << width) - 1))
+        width = row_width(name, width)
         taken = {id(ram) for ram in self.found.values()}
         hits = [ram for ram in find_word(self.rams, address, lambda value: value == stored)
                 if id(ram) not in taken and ram.width == width]
         if len(hits) != 1:
-            raise AssertionError(f"preload: {name} word {stored:#x} at {address} found in {len(hits)} RAM models "
-                                 f"({[ram.path for ram in hits]}), so its layout is not the table word")
+            raise AssertionError(f"preload: {name} row {stored:#x} at {address} found in {len(hits)} RAM models "
+                                 f"({[ram.path for ram in hits]}), so the RAM does not hold the table word as "
+                                 f"{width}-bit code words")
         self.found[name] = hits[0]
         hits[0].write(address, 0)
         self.log(f"preload: {name} is {hits[0].path}")
@@ -209,9 +263,15 @@ class Preloader:
         self.write(f"basket_config{basket % 8}", basket // 8, word)
 
     def write(self, name, address, word):
-        self.found[name].write(address, word)
+        """Stores a table word (a whole list row for the lists) as its row of code words."""
+        self.found[name].write(address, stored_row(name, word))
 
     def read(self, name, address):
+        """The table word of a row, corrected where a code word has one flipped bit."""
+        row = self.found[name].read(address)
+        return None if row is None else table_word(name, row)[0]
+
+    def read_row(self, name, address):
         return self.found[name].read(address)
 
 
