@@ -1,0 +1,604 @@
+# Top-level tests of the memory protection
+
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from bench import TopTest, bit
+from env import cycle_now
+from memories import list_layout, symbol_layout
+from model import protection as words
+from model.protection import (DATA_WIDTH, LEG_CONFIG, LEG_STATE, LIST, MEMORY_NAMES,
+                              SCRUB_BASKET, SCRUB_LIST, SYMBOL, decode_log)
+from regs import (BASKET_INIT, CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LEG_CONFIG as LEG_CONFIG_TABLE,
+                  LEG_STATE as LEG_STATE_TABLE, LIST0, LIST1, OP_READ, OP_WRITE, SCRUB_BASKET as SCRUB_BASKET_TABLE,
+                  SCRUB_LIST0, SYMBOL as SYMBOL_TABLE, TBL_ERROR, counter_address, list_entry)
+from scenario import Universe
+from scrubbing import LEG_STATE_WRITE_ALL, leg_state_word, read_scrub_counters, scrub_basket_word, scrub_entry_word
+from steps import P, Steps, pair
+
+ECC_STATUS = 0x0100
+PATROL_INTERVAL = 0x0104
+ECC_INJECT = 0x0108
+ECC_CORR_LOG = 0x010C
+ECC_UNCORR_LOG = 0x0110
+ECC_COUNTER_BASE = 0x1400
+ECC_COUNTER_STRIDE = 0x08
+SLICE_COUNTER_BASE = 0x1200
+SLICE_COUNTER_STRIDE = 0x40
+SLICE_ECC_DROP = 11
+TBL_ECC_ERROR = 1 << 4
+IRQ_ECC_CORRECTED = 1 << 6
+IRQ_ECC_UNCORRECTABLE = 1 << 7
+INJECT_TWO = 1 << 16
+INJECT_ARMED = 1 << 31
+
+# Patrol rounds at PATROL_INTERVAL 1 and one scanner sweep, in cycles, on an idle block
+FANOUT_ROUND = 10_240
+SYMBOL_ROUND = 2_048
+SCRUB_ROUND = 67_584
+SWEEP = 40_960
+ROUND_MARGIN = 2_048
+
+EVENTS = ("CORRECTED", "UNCORRECTABLE")
+
+
+def ecc_counter(memory, event):
+    return ECC_COUNTER_BASE + memory * ECC_COUNTER_STRIDE + 4 * EVENTS.index(event)
+
+
+def ecc_drop_counter(slice_index):
+    return SLICE_COUNTER_BASE + slice_index * SLICE_COUNTER_STRIDE + 4 * SLICE_ECC_DROP
+
+
+def check_bit(memory):
+    """A check bit, not the overall parity bit, of the memory's code word."""
+    return DATA_WIDTH[memory] + 2
+
+
+def universe(seed):
+    """Basket 0 holds L against its ETF E, basket 1 holds K against F, all on their own channels of venue 0.
+
+    L and K sit in slice 1 and E and F in slice 2, so the logs name a slice that is not 0.
+    """
+    u = Universe(seed=seed, gap_hold=400)
+    u.instrument("L", 0, 0, slice_index=1)
+    u.instrument("E", 0, 1, slice_index=2)
+    u.instrument("K", 0, 2, slice_index=1)
+    u.instrument("F", 0, 3, slice_index=2)
+    pair(u, 0, coverage=10)
+    pair(u, 1, member="K", etf="F", coverage=10)
+    return u
+
+
+class EccTest(TopTest, Steps):
+    """One protected memory: two correctable errors, their write-back, then an uncorrectable error and its repair."""
+
+    scrubbing = True
+    cycle_budget = 400_000
+    idle_budget = 100_000
+    memory = None
+    table = None
+    seed = 70
+
+    # Bring-up and model bookkeeping
+    async def start(self):
+        u = self.universe = universe(self.seed)
+        await self.bring_up(u, scrub=True)
+        self.model.list_rows = list_layout(u)
+        self.model.symbol_places = symbol_layout(u)
+        self.scrub = u.scrub_tables()
+        host = self.env.host
+        await host.write("IRQ_ENABLE", IRQ_ECC_CORRECTED | IRQ_ECC_UNCORRECTABLE)
+        for name, bid, ask in (("E", P - 200, P + 50), ("L", P, P + 100), ("F", P - 200, P + 50),
+                               ("K", P, P + 100)):
+            await self.frame([u.quote(name, bid, ask)])
+        await self.quiesce()
+        await self.expect_ecc("bring-up")
+
+    def key(self, name):
+        item = self.universe.instruments[name]
+        return item.slice, item.leg
+
+    async def inject(self, bit0, bit1=None):
+        value = bit0 | (self.table << 20) | INJECT_ARMED
+        if bit1 is not None:
+            value |= (bit1 << 8) | INJECT_TWO
+        await self.env.host.write(ECC_INJECT, value)
+        self.model.protection.arm(self.table, bit0, bit1)
+        self.say(f"ECC_INJECT armed for table {self.table}: bits {bit0}{'' if bit1 is None else f' and {bit1}'}")
+
+    async def armed(self):
+        return bool(await self.env.host.read(ECC_INJECT) & INJECT_ARMED)
+
+    # Expected results
+    async def expect_ecc(self, step, exact_uncorrectable=True):
+        host, model = self.env.host, self.model
+        errors = []
+        for memory in range(6):
+            for event in EVENTS:
+                got = await host.read(ecc_counter(memory, event))
+                low, high = model.counters.bounds(("ecc", memory, event))
+                if event == "UNCORRECTABLE" and not exact_uncorrectable:
+                    high = max(high, low) + 10 ** 6
+                if not low <= got <= high:
+                    errors.append(f"{MEMORY_NAMES[memory]} {event} {got}, expected {(low, high)}")
+        for slice_index in range(4):
+            got = await host.read(ecc_drop_counter(slice_index))
+            low, high = model.counters.bounds(("slice", slice_index, "ECC_DROP"))
+            if not low <= got <= high:
+                errors.append(f"slice {slice_index} ECC_DROP {got}, expected {(low, high)}")
+        corrected = await host.read(ECC_CORR_LOG)
+        if corrected != model.protection.corrected_log:
+            errors.append(f"ECC_CORR_LOG {decode_log(corrected)}, expected {decode_log(model.protection.corrected_log)}")
+        lost = await host.read(ECC_UNCORR_LOG)
+        expected = model.protection.uncorrectable_log
+        if lost != expected:
+            errors.append(f"ECC_UNCORR_LOG {decode_log(lost)}, expected {decode_log(expected)}")
+        status = await host.read(ECC_STATUS) & 1
+        if status != int(model.protection.uncorrectable):
+            errors.append(f"ECC_STATUS.UNCORRECTABLE {status}, expected {int(model.protection.uncorrectable)}")
+        irq = await host.read("IRQ_STATUS")
+        for flag, mask in ((model.protection.irq_corrected, IRQ_ECC_CORRECTED),
+                           (model.protection.irq_uncorrectable, IRQ_ECC_UNCORRECTABLE)):
+            if bool(irq & mask) != flag:
+                errors.append(f"IRQ_STATUS {irq:#x}, bit {mask.bit_length() - 1} expected {int(flag)}")
+        if (model.protection.irq_corrected or model.protection.irq_uncorrectable) and bit(self.dut.irq) != 1:
+            errors.append("irq low with an ECC interrupt enabled and set")
+        self.say(f"{step}: ECC results checked, {len(errors)} wrong")
+        assert not errors, f"{step}: {'; '.join(errors)}"
+
+    async def expect_blocked(self, step):
+        await ClockCycles(self.dut.clk, 200)
+        got = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
+        low, high = self.model.counters.bounds(("out", 0, "BLOCKED"))
+        self.say(f"{step}: BLOCKED {got}")
+        assert low <= got <= high, f"{step}: BLOCKED {got}, expected {(low, high)}"
+
+    async def wait_round(self, cycles, what):
+        self.say(f"waiting {cycles} cycles for {what}")
+        end = cycle_now() + cycles
+        while cycle_now() < end:
+            await ClockCycles(self.dut.clk, min(2_000, end - cycle_now()))
+            self.watchdog.progress()
+
+    # Repair
+    async def clear_and_rebuild(self, baskets=(0, 1)):
+        """Clears ECC_STATUS, checks that every basket is rebuilding and lets the scrubber rebuild the given ones."""
+        host = self.env.host
+        await host.write(ECC_STATUS, 1)
+        assert self.model.clear_ecc_status(), "the model had no uncorrectable status to clear"
+        await self.expect_ecc("status cleared")
+        for number in baskets + (1023,):
+            _, word = await host.table(BASKET_INIT, OP_READ, number | (3 << 10))
+            assert word >> 121 & 1, f"basket {number} not rebuilding after the status clear"
+        await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SCRUB_ENABLE)
+        waiting = set(baskets)
+        start = cycle_now()
+        while waiting:
+            assert cycle_now() - start < 100_000, f"baskets {sorted(waiting)} still rebuilding"
+            for number in sorted(waiting):
+                _, word = await host.table(BASKET_INIT, OP_READ, number | (3 << 10))
+                if not word >> 121 & 1:
+                    self.model.rebuilt(number)
+                    waiting.discard(number)
+                    self.say(f"basket {number} rebuilt")
+            await ClockCycles(self.dut.clk, 64)
+            self.watchdog.progress()
+        await host.write("CTRL", CTRL_TRIGGER_ENABLE)
+        await ClockCycles(self.dut.clk, 2_000)
+
+    async def final_checks(self):
+        errors = await super().final_checks()
+        try:
+            await self.expect_ecc("end", exact_uncorrectable=False)
+        except AssertionError as error:
+            errors.append(str(error))
+        return errors
+
+    # Steps each memory gives
+    def target(self):
+        raise NotImplementedError
+
+    async def rewrite(self):
+        """Writes the target word through the window as it should be, which the injection can spoil."""
+        raise NotImplementedError
+
+    async def read_target(self, step):
+        """Makes the memory's reader read the target word once."""
+        raise NotImplementedError
+
+    async def write_back(self):
+        """Lets the owner write the corrected word back, then checks that a later round finds nothing."""
+        raise NotImplementedError
+
+    async def lose(self):
+        """Reads the word with two flipped bits and checks the action of the memory."""
+        raise NotImplementedError
+
+    async def repair(self):
+        raise NotImplementedError
+
+    async def before_write(self):
+        pass
+
+    async def scenario(self):
+        await self.start()
+        data_bit = 9
+        for step, bits in (("data bit", (data_bit,)), ("check bit", (check_bit(self.memory),))):
+            await self.inject(*bits)
+            await self.rewrite()
+            assert not await self.armed(), "ECC_INJECT still armed after the write"
+            await self.read_target(step)
+            await self.expect_ecc(f"{step} corrected")
+        await self.write_back()
+        await self.expect_ecc("written back")
+
+        await self.inject(3, 20)
+        await self.before_write()
+        await self.rewrite()
+        await self.lose()
+        await self.repair()
+        self.say("repaired")
+
+
+class ListEntryTest(EccTest):
+    """A membership list entry of basket 0 on the walk of leg L."""
+
+    memory = LIST
+    table = LIST0
+    weight_set = 0
+
+    def target(self):
+        key = self.key("L")
+        first = self.model.list_rows[(*key, self.weight_set)]
+        return (words.list_entry(key[0], self.weight_set, first, 0), words.list_entry(key[0], self.weight_set,
+                                                                                    first, 1))
+
+    async def rewrite(self):
+        entries = self.universe.lists[self.weight_set]["L"]
+        entry = self.target()[0]
+        await self.env.host.write_list_row(entry.slice, self.weight_set, entry.address // 2, entries[0],
+                                           entries[1] if len(entries) > 1 else None)
+        self.model.protection.write(self.table, self.target())
+
+    async def read_target(self, step):
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.frame([u.quote("L", P, P + 100)])
+
+    async def write_back(self):
+        host = self.env.host
+        await host.write(PATROL_INTERVAL, 1)
+        await self.wait_round(FANOUT_ROUND + ROUND_MARGIN, "a fan-out patrol round")
+        self.model.patrol()
+        await self.expect_ecc("patrol round")
+        await self.wait_round(FANOUT_ROUND + ROUND_MARGIN, "a second fan-out patrol round")
+        await host.write(PATROL_INTERVAL, 0)
+
+    async def lose(self):
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.expect_ecc("entry lost")
+        await self.frame([u.quote("E", P - 300, P - 10)])
+        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
+        await self.expect_blocked("inhibit")
+        await self.quiesce()
+
+    async def repair(self):
+        await self.rewrite()
+        await self.clear_and_rebuild()
+        u = self.universe
+        await self.frame([u.quote("L", P + 110, P + 210)])
+        await self.frame([u.quote("L", P, P + 100)])
+        self.baskets_to_check = [0, 1]
+
+
+@pyuvm.test()
+class ListSet0Test(ListEntryTest):
+    pass
+
+
+@pyuvm.test()
+class ListSet1Test(ListEntryTest):
+    """A row of weight set 1, which no walk reads outside a swap, read by the host and the patrol."""
+
+    table = LIST1
+    weight_set = 1
+    row = 300
+    seed = 71
+
+    def target(self):
+        slice_index = self.key("L")[0]
+        return (words.list_entry(slice_index, 1, self.row, 0), words.list_entry(slice_index, 1, self.row, 1))
+
+    def entries(self):
+        return (self.universe.lists[0]["L"][0], self.universe.lists[0]["K"][0])
+
+    async def rewrite(self):
+        first, second = self.entries()
+        await self.env.host.write_list_row(self.key("L")[0], 1, self.row, first, second)
+        self.model.protection.write(self.table, self.target())
+
+    async def host_read(self):
+        host = self.env.host
+        status, word = await host.table(LIST1, OP_READ, self.row, self.key("L")[0])
+        self.model.protection.read(*self.target())
+        return status, word
+
+    async def read_target(self, step):
+        status, word = await self.host_read()
+        first, second = self.entries()
+        expected = list_entry(first) | list_entry(second) << 44
+        assert word == expected and not status & (TBL_ERROR | TBL_ECC_ERROR), \
+            f"{step}: list row read {word:#x} status {status:#x}, expected {expected:#x}"
+
+    async def before_write(self):
+        await self.env.host.table(LIST1, OP_READ, self.row, self.key("L")[0])
+        self.model.protection.read(*self.target())
+        assert await self.armed(), "a read used up the injection"
+
+    async def lose(self):
+        status, word = await self.host_read()
+        first, second = self.entries()
+        stored = (list_entry(first) ^ (1 << 3) ^ (1 << 20)) | list_entry(second) << 44
+        assert status & TBL_ECC_ERROR and not status & TBL_ERROR, f"list row read status {status:#x}"
+        assert word == stored, f"list row read {word:#x}, expected the stored data {stored:#x}"
+        await self.expect_ecc("row read with two flipped bits")
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
+        await self.expect_blocked("inhibit")
+        await self.quiesce()
+
+    async def repair(self):
+        await self.rewrite()
+        await self.clear_and_rebuild()
+        u = self.universe
+        await self.frame([u.quote("L", P, P + 100)])
+        await self.frame([u.quote("L", P + 110, P + 210)])
+        self.baskets_to_check = [0, 1]
+
+
+class LegWordTest(EccTest):
+    """A leg word of L, read by L's records and written back by the staleness scanner."""
+
+    seed = 72
+
+    def target(self):
+        key = self.key("L")
+        return ((words.leg_state if self.memory == LEG_STATE else words.leg_config)(*key),)
+
+    async def read_target(self, step):
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.frame([u.quote("L", P, P + 100)])
+
+    async def write_back(self):
+        await self.wait_round(SWEEP + ROUND_MARGIN, "a scanner sweep")
+        self.model.scanner_sweep()
+        await self.expect_ecc("scanner sweep")
+        await self.wait_round(SWEEP + ROUND_MARGIN, "a second scanner sweep")
+
+    async def lose(self):
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+
+        # The scanner may also read the word before the repair, once a sweep
+        await self.expect_ecc("record lost", exact_uncorrectable=False)
+        await self.frame([u.quote("F", P - 300, P - 10)])
+        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
+        await self.expect_blocked("inhibit")
+        await self.quiesce()
+
+    async def repair(self):
+        await self.rewrite_clean()
+        self.model.counters.maybe(("ecc", self.memory, "UNCORRECTABLE"), 2)
+        await self.clear_and_rebuild()
+        await self.wait_gap_inhibit()
+        u = self.universe
+        await self.frame([u.snapshot("L", P, P + 100)])
+        await self.frame([u.quote("L", P + 110, P + 210)])
+        await self.frame([u.quote("F", P - 200, P + 50)])
+        self.baskets_to_check = [0, 1]
+
+    async def rewrite_clean(self):
+        await self.rewrite()
+
+
+@pyuvm.test()
+class LegStateTest(LegWordTest):
+    memory = LEG_STATE
+    table = LEG_STATE_TABLE
+
+    async def rewrite(self):
+        """A reference write, which reads the stored word and writes it back with the new reference."""
+        slice_index, leg = self.key("L")
+        reference = self.universe.instruments["L"].reference
+        self.model.protection.read(*self.target())
+        await self.env.host.write_reference(slice_index, leg, reference)
+        self.model.protection.write(self.table, self.target())
+
+        # The scanner can read the spoilt word before the record does
+        self.model.counters.maybe(("ecc", LEG_STATE, "CORRECTED"))
+
+    async def rewrite_clean(self):
+        """A bad word refuses a reference write, so the whole word is written from the model's leg."""
+        slice_index, leg = self.key("L")
+        state = self.model.tables.legs[(slice_index, leg)]
+        status, _ = await self.env.host.table(LEG_STATE_TABLE, OP_WRITE, leg, slice_index,
+                                              self.universe.instruments["L"].reference << 96 | 1 << 161,
+                                              expect_error=True)
+        assert status & TBL_ECC_ERROR, f"reference write to a bad word: status {status:#x}"
+        self.model.protection.read(*self.target())
+        word = leg_state_word(state.bid, state.ask, state.reference, state.has_price, state.reference_valid,
+                              state.fresh, state.halted, state.gap_stamp, last=state.last)
+        await self.env.host.table(LEG_STATE_TABLE, OP_WRITE, leg, slice_index, word | LEG_STATE_WRITE_ALL)
+        self.model.protection.write(self.table, self.target())
+
+
+@pyuvm.test()
+class LegConfigTest(LegWordTest):
+    memory = LEG_CONFIG
+    table = LEG_CONFIG_TABLE
+
+    async def rewrite(self):
+        slice_index, leg = self.key("L")
+        rows = self.model.list_rows
+        pointers = [(rows[(slice_index, leg, s)], len(self.universe.lists[s]["L"])) for s in (0, 1)]
+        config = self.model.tables.legs[(slice_index, leg)].config
+        await self.env.host.write_leg_config(slice_index, leg, config, pointers)
+        self.model.protection.write(self.table, self.target())
+        self.model.counters.maybe(("ecc", LEG_CONFIG, "CORRECTED"))
+
+
+@pyuvm.test()
+class SymbolTest(EccTest):
+    """The place of L's ID, read by its lookups and written back by the lookup patrol."""
+
+    memory = SYMBOL
+    table = SYMBOL_TABLE
+    seed = 73
+
+    def target(self):
+        slice_index, _ = self.key("L")
+        ident = self.universe.instruments["L"].ident
+        return (words.symbol_place(slice_index, *self.model.symbol_places[(slice_index, ident)]),)
+
+    async def rewrite(self):
+        slice_index, leg = self.key("L")
+        ident = self.universe.instruments["L"].ident
+        place = self.target()[0]
+        await self.env.host.table(SYMBOL_TABLE, OP_WRITE, place.address, slice_index, ident | leg << 64 | 1 << 76)
+        self.model.protection.write(self.table, self.target())
+
+    async def read_target(self, step):
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.frame([u.quote("L", P, P + 100)])
+
+    async def write_back(self):
+        host = self.env.host
+        await host.write(PATROL_INTERVAL, 1)
+        await self.wait_round(SYMBOL_ROUND + ROUND_MARGIN, "a lookup patrol round")
+        self.model.patrol()
+        await self.expect_ecc("patrol round")
+        await self.wait_round(SYMBOL_ROUND + ROUND_MARGIN, "a second lookup patrol round")
+        await host.write(PATROL_INTERVAL, 0)
+
+    async def lose(self):
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.expect_ecc("record lost")
+        await self.frame([u.quote("F", P - 300, P - 10)])
+        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the gap inhibit"
+        await self.expect_blocked("gap inhibit")
+        await self.quiesce()
+
+    async def repair(self):
+        await self.rewrite()
+        await self.wait_gap_inhibit()
+        u = self.universe
+        await self.frame([u.snapshot("L", P, P + 100)])
+        await self.frame([u.quote("L", P + 110, P + 210)])
+        await self.frame([u.quote("F", P - 200, P + 50)])
+        self.baskets_to_check = [0, 1]
+
+
+class ScrubWordTest(EccTest):
+    """A scrubber table word of basket 0, read by the host, the passes and the scrubber's patrol."""
+
+    seed = 74
+    cycle_budget = 500_000
+
+    async def read_target(self, step):
+        status, word = await self.env.host.table(*self.read_command())
+        self.model.protection.read(*self.target())
+        assert word == self.data() and not status & (TBL_ERROR | TBL_ECC_ERROR), \
+            f"{step}: read {word:#x} status {status:#x}, expected {self.data():#x}"
+
+    async def write_back(self):
+        host = self.env.host
+        await host.write(PATROL_INTERVAL, 1)
+        await self.wait_round(SCRUB_ROUND + ROUND_MARGIN, "a scrubber patrol round")
+        self.model.patrol()
+        await self.expect_ecc("patrol round")
+        await self.wait_round(SCRUB_ROUND + ROUND_MARGIN, "a second scrubber patrol round")
+        await host.write(PATROL_INTERVAL, 0)
+
+    async def lose(self):
+        host = self.env.host
+        status, word = await host.table(*self.read_command())
+        self.model.protection.read(*self.target())
+        stored = self.data() ^ (1 << 3) ^ (1 << 20)
+        assert status & TBL_ECC_ERROR and word == stored, \
+            f"read of the bad word: {word:#x} status {status:#x}, expected {stored:#x} with ECC_ERROR"
+        await self.expect_ecc("host read")
+
+        # Passes over basket 0 end without a check, the status stays clear and triggers still fire
+        before = await host.read(ecc_counter(self.memory, "UNCORRECTABLE"))
+        scrub = await read_scrub_counters(host)
+        await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SCRUB_ENABLE)
+        await self.wait_round(4_000, "passes over the bad word")
+        await host.write("CTRL", CTRL_TRIGGER_ENABLE)
+        await ClockCycles(self.dut.clk, 2_000)
+        self.model.counters.maybe(("ecc", self.memory, "UNCORRECTABLE"), 10 ** 6)
+        after = await host.read(ecc_counter(self.memory, "UNCORRECTABLE"))
+        counts = await read_scrub_counters(host)
+        self.say(f"scrubber over the bad word: UNCORRECTABLE {before} -> {after}, scrub counters {counts}")
+        assert after > before, "no pass read the bad word"
+        assert counts["CORRECT"] == scrub["CORRECT"], f"a pass over the bad word made a check: {counts}"
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.expect_ecc("passes", exact_uncorrectable=False)
+
+    async def repair(self):
+        await self.rewrite()
+        await self.read_target("rewritten")
+        await self.expect_ecc("rewritten", exact_uncorrectable=False)
+        u = self.universe
+        await self.frame([u.quote("L", P, P + 100)])
+        self.baskets_to_check = [0, 1]
+
+
+@pyuvm.test()
+class ScrubListTest(ScrubWordTest):
+    memory = SCRUB_LIST
+    table = SCRUB_LIST0
+
+    def index(self):
+        return self.scrub.baskets[0][0].first
+
+    def target(self):
+        return (words.scrub_entry(0, self.index()),)
+
+    def data(self):
+        return scrub_entry_word(self.scrub.lists[0][self.index()])
+
+    def read_command(self):
+        return SCRUB_LIST0, OP_READ, self.index()
+
+    async def rewrite(self):
+        entry = self.scrub.lists[0][self.index()]
+        await self.env.host.write_scrub_entry(0, self.index(), entry.slice, entry.leg, entry)
+        self.model.protection.write(self.table, self.target())
+
+
+@pyuvm.test()
+class ScrubBasketTest(ScrubWordTest):
+    memory = SCRUB_BASKET
+    table = SCRUB_BASKET_TABLE
+
+    def target(self):
+        return (words.scrub_basket(0, 0),)
+
+    def data(self):
+        word = self.scrub.baskets[0][0]
+        return scrub_basket_word(word.cash, word.first, word.count)
+
+    def read_command(self):
+        return SCRUB_BASKET_TABLE, OP_READ, 0
+
+    async def rewrite(self):
+        word = self.scrub.baskets[0][0]
+        await self.env.host.write_scrub_basket(0, 0, word.cash, word.first, word.count)
+        self.model.protection.write(self.table, self.target())
