@@ -58,15 +58,18 @@ def check_bit(memory):
 def universe(seed):
     """Basket 0 holds L against its ETF E, basket 1 holds K against F, all on their own channels of venue 0.
 
-    L and K sit in slice 1 and E and F in slice 2, so the logs name a slice that is not 0.
+    L and K sit in slice 1 and E and F in slice 2, so the logs name a slice that is not 0. D and the
+    disabled basket 2 come first, so that L's leg index and list row are not 0 either.
     """
     u = Universe(seed=seed, gap_hold=400)
+    u.instrument("D", 0, 4, slice_index=1)
     u.instrument("L", 0, 0, slice_index=1)
     u.instrument("E", 0, 1, slice_index=2)
     u.instrument("K", 0, 2, slice_index=1)
     u.instrument("F", 0, 3, slice_index=2)
     pair(u, 0, coverage=10)
     pair(u, 1, member="K", etf="F", coverage=10)
+    u.basket(2, [("D", 5, False)], "E", 5)
     return u
 
 
@@ -505,7 +508,9 @@ class SymbolTest(EccTest):
 
 
 class ScrubWordTest(EccTest):
-    """A scrubber table word of basket 0, read by the host, the passes and the scrubber's patrol."""
+    """A scrubber table word of basket 1, read by the host, the passes and the scrubber's patrol."""
+
+    basket = 1
 
     seed = 74
     cycle_budget = 500_000
@@ -534,7 +539,7 @@ class ScrubWordTest(EccTest):
             f"read of the bad word: {word:#x} status {status:#x}, expected {stored:#x} with ECC_ERROR"
         await self.expect_ecc("host read")
 
-        # Passes over basket 0 end without a check, the status stays clear and triggers still fire
+        # Passes over the basket end without a check, the status stays clear and triggers still fire
         before = await host.read(ecc_counter(self.memory, "UNCORRECTABLE"))
         scrub = await read_scrub_counters(host)
         await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SCRUB_ENABLE)
@@ -566,7 +571,7 @@ class ScrubListTest(ScrubWordTest):
     table = SCRUB_LIST0
 
     def index(self):
-        return self.scrub.baskets[0][0].first
+        return self.scrub.baskets[0][self.basket].first
 
     def target(self):
         return (words.scrub_entry(0, self.index()),)
@@ -589,16 +594,16 @@ class ScrubBasketTest(ScrubWordTest):
     table = SCRUB_BASKET_TABLE
 
     def target(self):
-        return (words.scrub_basket(0, 0),)
+        return (words.scrub_basket(0, self.basket),)
 
     def data(self):
-        word = self.scrub.baskets[0][0]
+        word = self.scrub.baskets[0][self.basket]
         return scrub_basket_word(word.cash, word.first, word.count)
 
     def read_command(self):
-        return SCRUB_BASKET_TABLE, OP_READ, 0
+        return SCRUB_BASKET_TABLE, OP_READ, self.basket
 
     async def rewrite(self):
-        word = self.scrub.baskets[0][0]
-        await self.env.host.write_scrub_basket(0, 0, word.cash, word.first, word.count)
+        word = self.scrub.baskets[0][self.basket]
+        await self.env.host.write_scrub_basket(0, self.basket, word.cash, word.first, word.count)
         self.model.protection.write(self.table, self.target())
