@@ -85,6 +85,7 @@ class EccTest(TopTest, Steps):
 
     # Bring-up and model bookkeeping
     async def start(self):
+        self.late = []
         u = self.universe = universe(self.seed)
         await self.bring_up(u, scrub=True)
         self.model.list_rows = list_layout(u)
@@ -169,8 +170,10 @@ class EccTest(TopTest, Steps):
             await self.wait_round(1_024, "the late patrol read")
             got = await host.read(ecc_counter(self.memory, "CORRECTED"))
         if cycle_now() - start > cycles + 1_024:
-            self.say(f"MEASURED {what}: CORRECTED {got} of {want} after {cycle_now() - start} cycles of patrol, "
-                     f"specified round {cycles - ROUND_MARGIN} cycles")
+            late = (f"{what}: CORRECTED {got} of {want} after {cycle_now() - start} cycles of patrol, "
+                    f"specified round {cycles - ROUND_MARGIN} cycles")
+            self.say(f"MEASURED {late}")
+            self.late.append(late)
         await self.expect_ecc("patrol round")
 
     async def wait_round(self, cycles, what):
@@ -207,7 +210,7 @@ class EccTest(TopTest, Steps):
         await ClockCycles(self.dut.clk, 2_000)
 
     async def final_checks(self):
-        errors = await super().final_checks()
+        errors = self.late + await super().final_checks()
         try:
             await self.expect_ecc("end", exact_uncorrectable=False)
         except AssertionError as error:
