@@ -58,8 +58,8 @@ def check_bit(memory):
 def universe(seed):
     """Basket 0 holds L against its ETF E, basket 1 holds K against F, all on their own channels of venue 0.
 
-    L and K sit in slice 1 and E and F in slice 2, so the logs name a slice that is not 0. D and the
-    disabled basket 2 come first, so that L's leg index and list row are not 0 either.
+    L and K sit in slice 1 and E and F in slice 2, so the logs name a slice that is not 0. D comes first
+    and holds the disabled basket 2, so that L's leg index and list row are not 0 either.
     """
     u = Universe(seed=seed, gap_hold=400)
     u.instrument("D", 0, 4, slice_index=1)
