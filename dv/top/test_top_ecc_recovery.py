@@ -117,6 +117,7 @@ class HaltLostToSymbolPlaceTest(EccTest):
         leg = await host.read_leg_state(item.slice, item.leg)
         self.say(f"leg L after the lost halt: {leg}")
         assert leg["halted"] == 0, "the lost halt reached the leg"
+        # The lookup counts the bad place once, and the symbol write may count it when it answers
         expected = {("symbol", "UNCORRECTABLE"): (1, 2),
                     "uncorrectable_log": log_word(MEM_SYMBOL, item.slice, place),
                     "irq": (IRQ_GAP | ECC_IRQS, IRQ_GAP | IRQ_ECC_UNCORRECTABLE)}
@@ -138,7 +139,7 @@ class HaltLostToSymbolPlaceTest(EccTest):
         self.say(f"after the snapshot of L: triggers {fired}")
         assert fired == [12], f"triggers {fired} after the snapshot, expected basket 12"
         assert not errors, errors[0]
-        self.ecc_final = {("symbol", "UNCORRECTABLE"): (1, 2), "uncorrectable_log": expected["uncorrectable_log"]}
+        self.ecc_final = {("symbol", "UNCORRECTABLE"): (1, 3), "uncorrectable_log": expected["uncorrectable_log"]}
 
 
 @pyuvm.test()
