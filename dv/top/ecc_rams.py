@@ -273,7 +273,7 @@ class ProtectedRams:
     async def locate(self, shadow=True):
         rng = self.rng
         for slice_index in range(4):
-            # Random words that start no walk: no list entries, no price and no flags
+            # Write words that start no walk (no list entries, no price, no flags)
             config = rng.getrandbits(96) & ~((1 << 11) - 1) & ~(((1 << 11) - 1) << 24) & ~(((1 << 16) - 1) << 48)
             await self.probe(f"leg configuration {slice_index}", LEG_CONFIG, 2559, slice_index, config)
             state = rng.getrandbits(128) | 1
@@ -282,7 +282,7 @@ class ProtectedRams:
                 await self.probe(f"list {weight_set} of slice {slice_index}", LIST1 if weight_set else LIST0, 5119,
                                  slice_index, rng.getrandbits(88) | 1)
 
-            # Three IDs of one way 0 bucket, so that the third is placed in way 1
+            # Insert three IDs of one way 0 bucket, so that the third goes to way 1
             for index in range(3):
                 ident = placed_id(rng, slice_index, 0, way0=1023, way1=1023)
                 await self.probe(f"symbol insert {index} in slice {slice_index}", SYMBOL, 0, slice_index,

@@ -108,7 +108,7 @@ class HaltLostToSymbolPlaceTest(EccTest):
         assert await injection_used(host), "ECC_INJECT still armed after the symbol write"
         self.say(f"place {place:#x} of leg L written with two bits flipped")
 
-        # The halt is lost and its channel takes a gap
+        # Lose the halt
         await self.lose("L", [u.halt("L")])
         gap = [await host.read(counter_address("track", lane, "GAP")) for lane in (0, 1)]
         assert gap == [1, 0], f"GAP counts {gap} on lanes 0 and 1, expected [1, 0]"
@@ -131,7 +131,7 @@ class HaltLostToSymbolPlaceTest(EccTest):
             f"place {place:#x} after the repair: status {status:#x}, word {response:#x}"
         await self.wait_gap_inhibit()
 
-        # L is suspect until its snapshot, so basket 12 holds its fire
+        # Hold basket 12 until L's snapshot
         await self.frame([u.quote("M", P + 500, P + 600)], lanes=(0, 1))
         assert not self.triggers(), "basket 12 fired while leg L was suspect after its lost halt"
         await self.frame([u.snapshot("L", P, P + 100)], lanes=(0, 1))
@@ -170,12 +170,12 @@ class HaltLostToLegStateTest(EccTest):
                     "irq": (IRQ_GAP | ECC_IRQS, IRQ_GAP | IRQ_ECC_UNCORRECTABLE)}
         errors = await self.expect_ecc(expected, "after the lost halt")
 
-        # A write of the reference alone is refused while the word is bad
+        # Try a reference write on the bad word
         status, _ = await command(host, LEG_STATE, OP_WRITE, item.leg, item.slice,
                                   ((item.reference & 0xFFFFFFFF) << 96) | (1 << 161))
         assert status & TBL_ERROR and status & TBL_ECC_ERROR, f"reference write to a bad word: {status:#x}"
 
-        # Repair, clear, and let the scrubber rebuild every basket
+        # Repair, clear and rebuild
         await self.repair_leg_state("L", [position for position in self.flipped if position < LEG_STATE_DATA_BITS])
         await self.clear_status()
         log = await host.read(ECC_UNCORR_LOG)
@@ -239,7 +239,7 @@ class LostListEntryBase(EccTest):
         assert await injection_used(host), "ECC_INJECT still armed after the list row write"
         self.say(f"row {self.row} of X's list written with entry {entry} bad")
 
-        # The tick skips basket 1, and the inhibit then holds every trigger
+        # Tick X over the bad entry
         self.ecc.inhibit = True
         await self.frame([u.quote("X", P + 300, P + 400)], lanes=(0, 1))
         await self.frame([u.quote("Y", P + 200, P + 300)], lanes=(0, 1))
@@ -274,11 +274,11 @@ class LostListEntryRecoveryTest(LostListEntryBase):
         await self.lose_entry()
         u, host = self.universe, self.env.host
 
-        # Slow the scrubber, so that basket 0 is rebuilt well ahead of basket 1
+        # Slow the scrubber so that basket 0 is rebuilt well ahead of basket 1
         await self.scrub_on(interval=6000)
         await self.wait_rebuilt([0], limit=30_000)
 
-        # A trigger of basket 0 held on the stream keeps basket 1's pass from its check
+        # Hold a trigger of basket 0 on the stream, which keeps basket 1's pass from its check
         self.env.triggers.sink.pause = True
         await self.frame([u.quote("Y", P + 210, P + 310)], lanes=(0, 1))
         assert bit(self.dut.m_trig_tvalid) == 1, "basket 0 made no trigger to hold on the stream"
@@ -294,7 +294,7 @@ class LostListEntryRecoveryTest(LostListEntryBase):
         await self.frame([u.quote("X", P + 310, P + 410)], lanes=(0, 1))
         assert await self.rebuilding(1), "basket 1 left rebuilding while its pass was aborted"
 
-        # Release the stream, and basket 1 is rebuilt by the retried pass
+        # Release the stream for the retried pass
         self.env.triggers.set_pause(None)
         await self.env.host.write("SCRUB_INTERVAL", 0)
         await self.wait_rebuilt([1], limit=60_000)
@@ -337,14 +337,14 @@ class ScrubOffDuringRecoveryTest(LostListEntryBase):
         await self.wait_rebuilt([0], limit=30_000)
         await self.scrub_off()
 
-        # Nothing rebuilds while scrubbing is off
+        # Wait with scrubbing off
         await ClockCycles(self.dut.clk, 15_000)
         for number in (1, 2, 3, 40):
             assert await self.rebuilding(number), f"basket {number} rebuilt while scrubbing was off"
         await self.frame([u.quote("Z", P + 10, P + 110)], lanes=(0, 1))
         assert not self.triggers(), f"a rebuilding basket fired: {[str(m) for m in self.triggers()]}"
 
-        # Initializing basket 40's row ends its rebuild, so its first prices fire it
+        # Initialize basket 40, whose legs have no price yet
         critical = self.model.tables.critical_count(40)
         await host.init_basket(40, u.baskets[40].cash, critical)
         self.model.initialize(40, u.baskets[40].cash, critical)
@@ -355,7 +355,7 @@ class ScrubOffDuringRecoveryTest(LostListEntryBase):
         assert fired == [40], f"triggers {fired} after basket 40 was initialized, expected basket 40"
         assert await self.rebuilding(1), "basket 1 rebuilt while scrubbing was off"
 
-        # Scrubbing on again rebuilds basket 1
+        # Turn scrubbing on again
         await self.scrub_on()
         await self.wait_rebuilt([1, 2, 3])
         got, _ = await host.read_basket(1)
@@ -408,7 +408,7 @@ class SwapWithLegStateErrorTest(EccTest):
         assert await injection_used(host), "ECC_INJECT still armed after the leg state write"
         self.ecc.inhibit = True
 
-        # Swap over the bad word
+        # Run the swap over the bad word
         await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SWAP_START)
         start = cycle_now()
         while await host.read("STATUS") & STATUS_SWAP_ACTIVE and cycle_now() - start < 150_000:
@@ -430,7 +430,7 @@ class SwapWithLegStateErrorTest(EccTest):
                     "uncorrectable_log": log_word(MEM_LEG_STATE, item.slice, item.leg)}
         errors = await self.expect_ecc(expected, "after the swap")
 
-        # Repair, clear, and rebuild every basket on the new set
+        # Repair, clear and rebuild on the new set
         await self.repair_leg_state("X", [position for position in self.flipped if position < LEG_STATE_DATA_BITS])
         await self.clear_status()
         for number, plan in u.baskets.items():

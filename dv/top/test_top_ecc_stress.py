@@ -31,7 +31,7 @@ class EccStressTest(EccTest):
         traffic = RandomTraffic(self, self.seed, shadow=True, baskets=16)
         u = self.universe = traffic.universe
 
-        # Legs that no random record touches, for the leg state and configuration errors
+        # Add legs that no random record touches, for the leg state and configuration errors
         for index, name in enumerate(QUIET):
             u.instrument(name, index % 2, 5)
             traffic.price[name] = P
@@ -154,7 +154,7 @@ class EccStressTest(EccTest):
         entry = self.scrub.baskets[0][entry_basket].first
         word_basket = rng.choice(numbers)
 
-        # Single errors in five memories under traffic, then a two-bit error in a walked list entry
+        # Inject single errors under traffic, then a double error in a walked list entry
         self.say(f"round 1: {self.events} events at line rate")
         tasks = await self.send(self.burst(traffic, self.events), wait=False)
         await self.inject(f"the first row of {listed}'s list", LIST0, (rng.randrange(102),),
@@ -195,7 +195,7 @@ class EccStressTest(EccTest):
         await self.wait_rebuilt(numbers)
         await self.drained("after the rebuild of round 1")
 
-        # Round 2: the swap starts in the middle of a burst, over errors in set 1
+        # Start a swap in the middle of a burst, over errors in set 1
         self.say(f"round 2: {self.events} events at line rate with a swap")
         last = numbers[-1]
         bad_entry = self.scrub.baskets[1][last].first
@@ -230,7 +230,7 @@ class EccStressTest(EccTest):
         swaps = await host.read(counter_address("scrub", 0, "SWAP"))
         assert swaps == 1, f"SWAP counts {swaps}"
 
-        # Every open basket fires both sides on the new set
+        # Fire every open basket on the new set
         for lane in range(4):
             self.env.lanes[lane].driver.source.clear_pause_generator()
             self.env.lanes[lane].driver.source.pause = False
