@@ -101,17 +101,19 @@ class EccStressTest(EccTest):
         await self.env.host.write_leg_config(item.slice, item.leg, config, pointers)
 
     async def drained(self, label):
-        """Compares every basket and the overflow and ECC_DROP counters at a drained point."""
+        """Compares every basket and every counter with the model at a drained point."""
         await self.quiesce()
         host = self.env.host
         overflow = [await host.read(counter_address("parse", lane, "KILL_OVERFLOW")) for lane in range(4)]
         assert overflow == [0] * 4, f"{label}: frames killed for overflow {overflow}, which the model does not predict"
         errors = await self.check_baskets()
+        messages = self.env.board.messages
+        errors += await self.check_counters([sum(1 for m in messages if m.kind == kind) for kind in range(3)])
         assert not errors, f"{label}: {errors[0]}"
         values = await read_ecc(host)
         drops = [values[("drop", slice_index)] for slice_index in range(4)]
         assert drops == [0] * 4, f"{label}: ECC_DROP {drops}"
-        self.say(f"{label}: every basket matches the model")
+        self.say(f"{label}: every basket and counter matches the model")
         return values
 
     async def wait_found(self, memories, event, limit=60_000):
