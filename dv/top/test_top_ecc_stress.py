@@ -5,8 +5,8 @@ import random
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from ecc_rams import (PATROL_INTERVAL, PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ERROR, EccTest, arm_injection, command,
-                      find_place, injection_used, list_pointers, read_ecc)
+from ecc_rams import (LOG_VALID, PATROL_INTERVAL, PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ERROR, EccTest,
+                      arm_injection, command, describe_log, find_place, injection_used, list_pointers, read_ecc)
 from env import cycle_now, line_rate_pause
 from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1,
                   OP_WRITE, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE, SYMBOL, counter_address)
@@ -186,6 +186,9 @@ class EccStressTest(EccTest):
                               "CORRECTED")
         values = await read_ecc(host)
         assert values["status"] == STATUS_UNCORRECTABLE, f"ECC_STATUS {values['status']:#x} after the lost entry"
+        log = values["corrected_log"]
+        assert log & LOG_VALID and (log >> 20) & 7 < 6, f"ECC_CORR_LOG {describe_log(log)} ({log:#x})"
+        self.say(f"last correction logged: {describe_log(log)}")
         assert values[("list", "UNCORRECTABLE")] >= 1 and values[("symbol", "UNCORRECTABLE")] >= 1, \
             f"uncorrectable counts {values}"
         assert values[("leg_state", "UNCORRECTABLE")] == 0 and values[("leg_config", "UNCORRECTABLE")] == 0
