@@ -11,10 +11,11 @@ from memories import find_rams
 from model import BasketConfig
 from model.inhibit import HELD
 from regs import (CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1, OP_INSERT,
-                  OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, SYMBOL, SYMBOL_SEARCH,
-                  TBL_BUSY, TableError)
+                  OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD, SCRUB_LIST0,
+                  SCRUB_LIST1, SYMBOL, SYMBOL_SEARCH, TBL_BUSY, TableError)
 from scrubbing import read_slots
 from steps import Steps
+from trig import pack
 
 ECC_STATUS = 0x0100
 PATROL_INTERVAL = 0x0104
@@ -63,6 +64,17 @@ def describe_log(value):
     memory = (value >> 20) & 0x7
     name = MEMORIES[memory] if memory < len(MEMORIES) else f"memory {memory}"
     return f"{name} slice {(value >> 16) & 3} set {(value >> 18) & 1} address {value & 0xFFFF}"
+
+
+def scrub_entry_data(entry):
+    """Table window word of a scrubber list entry."""
+    return pack({"slice": entry.slice, "leg": entry.leg, "weight": entry.weight, "critical": int(entry.critical),
+                 "etf": int(entry.etf)}, SCRUB_ENTRY_WORD)
+
+
+def scrub_basket_data(placed):
+    """Table window word of a scrubber basket word."""
+    return pack({"cash": placed.cash, "first": placed.first, "count": placed.count}, SCRUB_BASKET_WORD)
 
 
 def place_of(response):

@@ -7,13 +7,13 @@ from bench import bit
 from ecc_rams import (ALWAYS, ECC_IRQS, ECC_UNCORR_LOG, IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, LEG_STATE_DATA_BITS,
                       LIST_ENTRY_CODE_BITS, LOG_VALID, MEM_LEG_STATE, MEM_LIST, MEM_SYMBOL, NEVER, PATROL_INTERVAL,
                       PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ECC_ERROR, TBL_ERROR, EccTest, ProtectedRams,
-                      arm_injection, command, find_place, injection_used, list_position, log_word)
+                      arm_injection, command, find_place, injection_used, list_position, log_word, scrub_basket_data)
 from env import cycle_now
 from model import BasketConfig
 from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, IRQ_GAP, LEG_STATE, LIST0, OP_READ,
                   OP_WRITE, SCRUB_BASKET, STATUS_SWAP_ACTIVE, SYMBOL, counter_address)
 from scenario import Universe
-from scrubbing import read_scrub_counters, read_status, scrub_basket_word
+from scrubbing import read_scrub_counters, read_status
 from steps import P, pair
 
 
@@ -283,8 +283,7 @@ class LostListEntryRecoveryTest(LostListEntryBase):
         await self.frame([u.quote("Y", P + 210, P + 310)], lanes=(0, 1))
         assert bit(self.dut.m_trig_tvalid) == 1, "basket 0 made no trigger to hold on the stream"
         await self.wait_status_open(1)
-        placed = u.scrub_tables().baskets[0][1]
-        word = scrub_basket_word(placed.cash, placed.first, placed.count)
+        word = scrub_basket_data(u.scrub_tables().baskets[0][1])
         status, _ = await command(host, SCRUB_BASKET, OP_WRITE, 1, 0, word)
         assert not status & TBL_ERROR, f"scrubber basket word write: TBL_STATUS {status:#x}"
         self.say("basket 1's scrubber word rewritten while its pass was open")

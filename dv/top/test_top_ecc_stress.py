@@ -6,11 +6,11 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from ecc_rams import (LOG_VALID, PATROL_INTERVAL, PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ERROR, EccTest,
-                      arm_injection, command, describe_log, find_place, injection_used, list_pointers, read_ecc)
+                      arm_injection, command, describe_log, find_place, injection_used, list_pointers, read_ecc,
+                      scrub_basket_data, scrub_entry_data)
 from env import cycle_now, line_rate_pause
 from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1,
                   OP_WRITE, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE, SYMBOL, counter_address)
-from scrubbing import scrub_basket_word, scrub_entry_word
 from steps import P
 from traffic import RandomTraffic
 
@@ -82,14 +82,13 @@ class EccStressTest(EccTest):
 
     async def rewrite_scrub_entry(self, weight_set, index):
         entry = self.scrub.lists[weight_set][index]
-        word = scrub_entry_word(entry)
+        word = scrub_entry_data(entry)
         table = SCRUB_LIST1 if weight_set else SCRUB_LIST0
         status, _ = await command(self.env.host, table, OP_WRITE, index, 0, word)
         assert not status & TBL_ERROR, f"scrubber entry {index} of set {weight_set}: TBL_STATUS {status:#x}"
 
     async def rewrite_scrub_basket(self, weight_set, number):
-        placed = self.scrub.baskets[weight_set][number]
-        word = scrub_basket_word(placed.cash, placed.first, placed.count)
+        word = scrub_basket_data(self.scrub.baskets[weight_set][number])
         status, _ = await command(self.env.host, SCRUB_BASKET, OP_WRITE, number | (weight_set << 10), 0, word)
         assert not status & TBL_ERROR, f"scrubber word of basket {number}: TBL_STATUS {status:#x}"
 
