@@ -1218,7 +1218,7 @@ Registers are 32 bits wide, at 4-byte offsets. Unlisted bits read 0 and ignore w
    * - 0x0000
      - ``ID``
      - RO
-     - 0x534E4701
+     - 0x534E4702
      - block identifier and version
    * - 0x0004
      - ``BUILD``

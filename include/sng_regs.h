@@ -3,7 +3,7 @@
 #ifndef SNG_REGS_H
 #define SNG_REGS_H
 
-#define SNG_ID_VALUE 0x534E4701u
+#define SNG_ID_VALUE 0x534E4702u
 
 /* Register offsets */
 #define SNG_ID               0x0000u

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-ID_VALUE = 0x534E4701
+ID_VALUE = 0x534E4702
 
 
 @dataclass(frozen=True)
