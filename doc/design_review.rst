@@ -5,7 +5,8 @@ Before any RTL was written, the architecture was checked against the requirement
 it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the latency,
 throughput and buffering budgets. Each fault below is shown by its failing case. The fixes are part of the design and
 of the Sunangelo-INAV specification. The second table holds the faults that a second pass over the revised plan
-found, and one that the leg-pipeline model found later.
+found, and one that the leg-pipeline model found later. The plan's later work was reviewed before it was built, and
+its findings have tables of their own.
 
 The last column names the tests that cover each case, as ``bench::test`` for a testbench (``make test
 BENCHES=<bench>``), by task for the crossbar proof (``make formal``) and by file for the protocol models (``make
@@ -224,6 +225,67 @@ A third pass covered the scrub pass, the single-copy symbol table and the crossb
      - medium
      - Table commands report busy, and are ignored, until every init sweep has ended.
      - top_scrub::TableCommandAtResetTest
+
+Review of memory protection
+---------------------------
+
+The plan for ECC on the weight and leg memories was reviewed in the same way before its RTL was written, and the
+held spoiling command was worked through again with it. No fault was found in the held command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - Rows that the host never loads, and the whole shadow set, hold random bits after power-up. The patrol reads
+       one, finds it uncorrectable and holds the trigger inhibit for good. A symbol delete that clears only the valid
+       bit leaves a word one bit away from its old code word, which the decoder then corrects back to valid.
+     - high
+     - The init sweep writes the all-zero code word to every protected word of both sets, no writer changes part of
+       a code word, and table commands report busy until the sweeps have ended.
+     - top_ecc_recovery::RandomStartStateTest, lookup::test_ecc_sweep, fanout::test_init_sweep,
+       scrub::test_init_sweep
+   * - R18
+     - A two-bit upset hits the symbol place of critical leg L, and the venue then halts L. The lookup misses the halt,
+       L stays fresh and the basket fires on a halted leg. A halt lost to a bad leg state word does the same.
+     - high
+     - A record lost to an uncorrectable symbol place, leg state word or leg configuration declares a gap on its own
+       channel through a request to the sequencer, and the slice holds the trigger inhibit until the gap's own
+       inhibit takes over. The channel's legs stay suspect until a snapshot.
+     - top_ecc_recovery::HaltLostToSymbolPlaceTest, top_ecc_recovery::HaltLostToLegStateTest,
+       slice::test_ecc_uncorrectable_records, tracker::test_ecc_gap_request, tracker::test_ecc_gap_meets,
+       ``gap_request`` proof
+   * - R19
+     - A walk loses basket B's list entry. The host rewrites the entry and clears the status. B's pass in the next
+       round ends without a check (a bad scrubber entry, an abort or an out-of-order list), the round ends, and B fires
+       short by the lost update. Disabling scrubbing in the middle of the round left the rule undefined.
+     - high
+     - The inhibit holds from the error to the host's clear, the clear marks every basket rebuilding, and any pass
+       over a rebuilding basket is a rebuild that always writes, sets the slot mask and counts, and clears
+       rebuilding. With scrubbing off, baskets stay rebuilding until a pass or a row initialization.
+     - top_ecc_recovery::LostListEntryRecoveryTest, top_ecc_recovery::ScrubOffDuringRecoveryTest,
+       scrub::test_rebuild_passes, bank::test_rebuild_all, regs::test_ecc_status
+   * - R20
+     - A swap of basket B reads an uncorrectable leg state word, and the pass ends without a check. The next ordinary
+       pass neither writes the row nor clears rebuilding, so B never fires again.
+     - medium
+     - The rule of R19: a pass over a rebuilding basket is a rebuild.
+     - top_ecc_recovery::SwapWithLegStateErrorTest, scrub::test_swap_bad_words, scrub::test_leg_ecc_bad_retry
+   * - R21
+     - The lookup patrol reads bucket row b (slot 0 correctable, slot 1 empty). A host insert then moves entry Y into
+       slot 1, and the write-back restores slot 1 as read, so Y is lost. A list row whose other entry the host
+       rewrites meanwhile loses the host's entry in the same way.
+     - high
+     - A write-back is dropped if any other write reached the same RAM row between the patrol's read and its write.
+     - lookup::test_ecc_patrol_race, fanout::test_writeback_after_host_write, scrub::test_patrol_writeback_dropped
+
+The budgets were recomputed as well. The widened words fit the tiles that each memory used before, forced patrol
+cycles add at most about 16 cycles to a lone hot leg, and tick to trigger had 2 cycles of room.
 
 Faults found by tests
 ---------------------
