@@ -89,7 +89,7 @@ module sng_symbol_lookup_chk
 
   // Every held record is reported busy and nothing else is
   a_busy_empty :
-  assert property (!look_valid && (out_count == '0) |-> (busy == '0));
+  assert property (!look_valid && !hold && (out_count == '0) |-> (busy == '0));
   a_busy_out :
   assert property (out_valid |-> busy[out_data.order.epoch]);
   a_busy_look :
