@@ -107,9 +107,10 @@ Open design points
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
 - A slot released during a swap pass restarts in the pass by timing. The scrubber drops the reads of the slot's
-  earlier use 4 cycles after the release, and a bank drops the slot's read count from a check that it is offered, or
+  earlier use 6 cycles after the release, and a bank drops the slot's read count from a check that it is offered, or
   applies, within 8 cycles of the release, holding that drop however long it stalls the check. The top-level checker
-  ``sng_top_chk`` asserts the two timings this needs: a scrub read is answered within 3 cycles, and a released slot's
+  ``sng_top_chk`` asserts the two timings this needs: a scrub read is answered within 5 cycles (3 when the leg's
+  words are clean, and up to 5 when the read waits for a corrected word), and a released slot's
   next use reaches a speculation buffer no sooner than 5 cycles after the release. The benches reuse a slot rarely,
   and the closest reuse seen was 36 cycles after its release, so the second assertion is seldom near its bound.
 - A slot released after the record drain alone, one drain too early, passes the checks of

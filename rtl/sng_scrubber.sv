@@ -116,8 +116,8 @@ module sng_scrubber
   end
 
   // Delay slot releases past the leg pipeline's read answer, so that a released slot's count drops only the reads
-  // of its earlier use
-  localparam int unsigned RELEASE_DELAY = 4;
+  // of its earlier use. A read held for a corrected leg word answers up to 5 cycles after it is taken.
+  localparam int unsigned RELEASE_DELAY = 6;
 
   logic [RELEASE_DELAY-1:0][SLOTS-1:0] release_q;
   logic [        SLOTS-1:0]            slot_clear;
