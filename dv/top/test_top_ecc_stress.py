@@ -5,9 +5,9 @@ import random
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from ecc_rams import (LOG_VALID, PATROL_INTERVAL, PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ERROR, EccTest,
-                      arm_injection, command, describe_log, find_place, injection_used, list_pointers, read_ecc,
-                      scrub_basket_data, scrub_entry_data)
+from ecc_rams import (LOG_VALID, MEM_SCRUB_LIST, PATROL_INTERVAL, PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ERROR,
+                      EccTest, arm_injection, command, describe_log, find_place, injection_used, list_pointers,
+                      log_word, read_ecc, scrub_basket_data, scrub_entry_data)
 from env import cycle_now, line_rate_pause
 from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1,
                   OP_WRITE, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE, SYMBOL, counter_address)
@@ -242,7 +242,10 @@ class EccStressTest(EccTest):
         self.ecc_final = {(name, "CORRECTED"): (1, None) for name in
                           ("list", "symbol", "scrub_list", "scrub_basket", "leg_state", "leg_config")}
         self.ecc_final.update({("list", "UNCORRECTABLE"): (1, None), ("symbol", "UNCORRECTABLE"): (1, None),
-                               ("scrub_list", "UNCORRECTABLE"): (1, None), "uncorrectable_log": 0})
+                               ("scrub_list", "UNCORRECTABLE"): (1, None)})
+
+        # The bad set 1 scrubber entry is the first uncorrectable word found since the clear of round 1
+        self.ecc_final["uncorrectable_log"] = log_word(MEM_SCRUB_LIST, 0, bad_entry, weight_set=1)
 
 
 @pyuvm.test()
