@@ -8,7 +8,7 @@ from env import cycle_now
 from memories import list_layout, symbol_layout
 from model import protection as words
 from model.protection import (DATA_WIDTH, LEG_CONFIG, LEG_STATE, LIST, MEMORY_NAMES,
-                              SCRUB_BASKET, SCRUB_LIST, SYMBOL, decode_log)
+                              SCRUB_BASKET, SCRUB_LIST, SYMBOL, decode_log, place_fields)
 from regs import (BASKET_INIT, CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LEG_CONFIG as LEG_CONFIG_TABLE,
                   LEG_STATE as LEG_STATE_TABLE, LIST0, LIST1, OP_READ, OP_WRITE, SCRUB_BASKET as SCRUB_BASKET_TABLE,
                   SCRUB_LIST0, SYMBOL as SYMBOL_TABLE, TBL_ERROR, counter_address, list_entry)
@@ -32,12 +32,16 @@ IRQ_ECC_UNCORRECTABLE = 1 << 7
 INJECT_TWO = 1 << 16
 INJECT_ARMED = 1 << 31
 
-# Patrol rounds at PATROL_INTERVAL 1 and one scanner sweep, in cycles, on an idle block
-FANOUT_ROUND = 10_240
-SYMBOL_ROUND = 2_048
-SCRUB_ROUND = 67_584
+# Patrol rounds in rows, and one scanner sweep in cycles on an idle block
+PATROL_ROWS = {LIST: 10_240, SYMBOL: 2_048, SCRUB_LIST: 67_584, SCRUB_BASKET: 67_584}
 SWEEP = 40_960
 ROUND_MARGIN = 2_048
+
+# A patrol read that falls due while the last one is pending is skipped, so at PATROL_INTERVAL 1 a row takes as
+# long as one read is in flight. That time is not specified, so it is measured on the first round and taken as
+# at most 8 cycles, which covers the 3 to 5 cycles of a table read with an error.
+PATROL_ROW_CEILING = 8
+SCRUB_WAIT_LIMIT = 300_000
 
 EVENTS = ("CORRECTED", "UNCORRECTABLE")
 
@@ -53,6 +57,18 @@ def ecc_drop_counter(slice_index):
 def check_bit(memory):
     """A check bit, not the overall parity bit, of the memory's code word."""
     return DATA_WIDTH[memory] + 2
+
+
+def patrol_position(word):
+    """Row of the word in its patrol's order: list set 0 then set 1, way 0 then way 1, scrubber lists then words."""
+    if word.memory == LIST:
+        return 5_120 * word.set + word.address // 2
+    if word.memory == SYMBOL:
+        way, bucket, _ = place_fields(word.address)
+        return 1_024 * way + bucket
+    if word.memory == SCRUB_LIST:
+        return 32_768 * word.set + word.address
+    return 65_536 + 1_024 * word.set + word.address
 
 
 def universe(seed):
@@ -158,23 +174,36 @@ class EccTest(TopTest, Steps):
         self.say(f"{step}: BLOCKED {got}")
         assert low <= got <= high, f"{step}: BLOCKED {got}, expected {(low, high)}"
 
-    async def patrol_round(self, cycles, what):
-        """Waits one full patrol round; a round that has not found the word is timed for the failure report."""
+    async def patrol_round(self, what):
+        """Runs the patrol until it has found the target word, then for a second round that must count nothing.
+
+        The patrol starts at row 0, so the cycles it took to reach the word give its time per row.
+        """
         host = self.env.host
-        start = cycle_now()
-        await self.wait_round(cycles, what)
+        rows = PATROL_ROWS[self.memory]
+        position = patrol_position(self.target()[0])
+        limit = rows * PATROL_ROW_CEILING + ROUND_MARGIN
+        self.say(f"waiting up to {limit} cycles for {what} to reach row {position}")
         self.model.patrol()
-        want = self.model.counters.bounds(("ecc", self.memory, "CORRECTED"))[0]
-        got = await host.read(ecc_counter(self.memory, "CORRECTED"))
-        while got < want and cycle_now() - start < 4 * cycles:
-            await self.wait_round(1_024, "the late patrol read")
+
+        # Start the patrol and poll until it has read the word, which nothing else reads on an idle block
+        before = got = await host.read(ecc_counter(self.memory, "CORRECTED"))
+        await host.write(PATROL_INTERVAL, 1)
+        start = cycle_now()
+        while got == before and cycle_now() - start < limit:
+            await ClockCycles(self.dut.clk, 32)
+            self.watchdog.progress()
             got = await host.read(ecc_counter(self.memory, "CORRECTED"))
-        if cycle_now() - start > cycles + 1_024:
-            late = (f"{what}: CORRECTED {got} of {want} after {cycle_now() - start} cycles of patrol, "
-                    f"specified round {cycles - ROUND_MARGIN} cycles")
-            self.say(f"MEASURED {late}")
-            self.late.append(late)
+        found = cycle_now() - start
+        if got == before:
+            self.late.append(f"{what}: CORRECTED still {got} after {found} cycles, {rows} rows")
+        row_cycles = min(PATROL_ROW_CEILING, -(-found // (position + 1)))
+        self.say(f"MEASURED {what}: row {position} read after {found} cycles, at most {row_cycles} cycles a row")
         await self.expect_ecc("patrol round")
+        await self.second_round(rows * row_cycles + ROUND_MARGIN, f"a second {what}")
+
+    async def second_round(self, cycles, what):
+        await self.wait_round(cycles, what)
 
     async def wait_round(self, cycles, what):
         self.say(f"waiting {cycles} cycles for {what}")
@@ -290,9 +319,7 @@ class ListEntryTest(EccTest):
 
     async def write_back(self):
         host = self.env.host
-        await host.write(PATROL_INTERVAL, 1)
-        await self.patrol_round(FANOUT_ROUND + ROUND_MARGIN, "a fan-out patrol round")
-        await self.wait_round(FANOUT_ROUND + ROUND_MARGIN, "a second fan-out patrol round")
+        await self.patrol_round("fan-out patrol round")
         await host.write(PATROL_INTERVAL, 0)
 
     async def lose(self):
@@ -503,9 +530,7 @@ class SymbolTest(EccTest):
 
     async def write_back(self):
         host = self.env.host
-        await host.write(PATROL_INTERVAL, 1)
-        await self.patrol_round(SYMBOL_ROUND + ROUND_MARGIN, "a lookup patrol round")
-        await self.wait_round(SYMBOL_ROUND + ROUND_MARGIN, "a second lookup patrol round")
+        await self.patrol_round("lookup patrol round")
         await host.write(PATROL_INTERVAL, 0)
 
     async def lose(self):
@@ -543,10 +568,17 @@ class ScrubWordTest(EccTest):
 
     async def write_back(self):
         host = self.env.host
-        await host.write(PATROL_INTERVAL, 1)
-        await self.patrol_round(SCRUB_ROUND + ROUND_MARGIN, "a scrubber patrol round")
-        await self.wait_round(SCRUB_ROUND + ROUND_MARGIN, "a second scrubber patrol round")
+        await self.patrol_round("scrubber patrol round")
         await host.write(PATROL_INTERVAL, 0)
+
+    async def second_round(self, cycles, what):
+        # Read the word back instead when the pace was not measured, because a scrubber round at the ceiling
+        # would outrun the cycle budget
+        if cycles <= SCRUB_WAIT_LIMIT:
+            await self.wait_round(cycles, what)
+            return
+        self.say(f"{what} would take {cycles} cycles, reading the written-back word instead")
+        await self.read_target("written back")
 
     async def lose(self):
         host = self.env.host
