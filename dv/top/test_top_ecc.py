@@ -638,8 +638,8 @@ class ScrubListTest(ScrubWordTest):
         self.model.protection.write(self.table, self.target())
 
 
-@pyuvm.test()
-class ScrubBasketTest(ScrubWordTest):
+# Run by the long bench top_ecc_soak, because the patrol reaches the basket words only after both sets' lists
+class ScrubBasketCase(ScrubWordTest):
     memory = SCRUB_BASKET
     table = SCRUB_BASKET_TABLE
 

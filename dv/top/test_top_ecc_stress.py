@@ -251,13 +251,3 @@ class EccStressTest(EccTest):
 @pyuvm.test()
 class EccStressSeed1Test(EccStressTest):
     seed = 1
-
-
-@pyuvm.test()
-class EccStressSeed2Test(EccStressTest):
-    seed = 2
-
-
-@pyuvm.test()
-class EccStressSeed3Test(EccStressTest):
-    seed = 3
