@@ -13,6 +13,26 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
+- Memory protection changed the RTL of the symbol lookup, the leg state, the fan-out engine, the scrubber, the
+  accumulator bank, the register block, the sequencer and the frame controller. ``make pnr`` with the equivalence of
+  the routed netlists, ``make gate-reset`` and ``make gate-top`` have not been run on that RTL, so the layout figures
+  of the README and of the physical design notes are those of release 1.0.
+- ``make synth`` on an intermediate state of the memory protection RTL met 3,125 ps with 0.6 ps to spare by the layout
+  estimate, on a path from the fan-out engine's list row register into a multiplier stage
+  (``u_fanout.row_data_q`` to ``u_mul_bid.low_low_q``), with 996,083 cells. See Results in the physical design notes
+  for the run on the final RTL.
+- The specification does not give a patrol's time per row. At ``PATROL_INTERVAL`` 1 the ECC benches measured about 4
+  cycles a row in the fan-out engine, 2 in the symbol lookup and 7 in the scrubber, because each patrol has one row in
+  flight. The tests of ``top_ecc`` wait for a second patrol round at the pace they measured, up to 8 cycles a row.
+  ``top_ecc::ScrubListTest`` reads its repaired entry back through the table window instead of waiting for a second
+  scrubber round.
+- ``top_ecc_soak`` holds the basket-word patrol test and two of the three ECC stress seeds, and runs outside CI
+  (``make test BENCHES=top_ecc_soak``), because the scrubber's patrol reaches the basket words only after about
+  460,000 cycles and the seeds check the same cases with other words. CI runs ``top_ecc`` without the basket-word
+  test and ``top_ecc_stress`` with seed 1.
+- The sequencer proof (``make formal``, ``tracker``) took 230 s of its 300 s limit on a lightly loaded machine, and
+  has run past the limit on a heavily loaded one. The slices' gap requests are held off in it and proved in a proof of
+  their own (``gap_request``, 14 cycles) to keep it from growing.
 - The frame controller keeps a slot whose take report is pending out of its offers, so its offers depend on the take
   report within the cycle. The path runs from a tracker register through the frame controller to the sequencer
   registers, and the unit by unit layout times it only as two parts against the port delays.
@@ -104,6 +124,14 @@ Open design points
   Only the checker's single-expression invariants are proved. Its sequence and implication properties
   (``a_walk_stable``, ``a_host_answer``, ``a_scrub_answer``, ``a_leave_after_undo``, ``a_record_waits`` and the
   handshake checks) are checked in simulation only, because the proof front end reads neither.
+- An undo whose leg's committed state word has an uncorrectable error cannot be formed. The speculation entry then
+  leaves without a walk, and the banks keep the killed frame's changes of that leg, and its slot count, until the
+  host repairs the word, clears the status and the baskets are rebuilt. Triggers are inhibited all that time.
+- The SECDED checker (``sng_secded_chk``) is bound in the ``secded`` bench only. The simulator cannot bind below
+  a bound checker, and the fan-out and scrubber checkers decode words with the decoder themselves. The decoder is
+  proved at every width in ``make formal``.
+- Mutant row 40 (``sng_leg_issue``, the issue stall behind a scan or a resolve of the same leg) is waived, because
+  the leg pipeline forwards the word being written, and no test sees the changed issue cycle.
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
 - A slot released during a swap pass restarts in the pass by timing. The scrubber drops the reads of the slot's
