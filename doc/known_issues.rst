@@ -30,6 +30,10 @@ Missed targets and checks not run
   (``make test BENCHES=top_ecc_soak``), because the scrubber's patrol reaches the basket words only after about
   460,000 cycles and the seeds check the same cases with other words. CI runs ``top_ecc`` without the basket-word
   test and ``top_ecc_stress`` with seed 1.
+- The top-level benches that ran close to their wall-clock limits on a loaded machine got longer ones: ``top_lean``,
+  ``top_scrub_lean``, ``top_kill`` and ``top_slots`` 900 s (from 600 s), ``top_gap`` and ``top_scrub_stress`` 1,200 s
+  (from 900 s). Memory protection doubled the init sweep that every test waits for (5,120 cycles), and its decoders
+  slow the simulation. ``top_slots`` ran past its 600 s limit beside the other benches. No test or check changed.
 - The sequencer proof (``make formal``, ``tracker``) took 230 s of its 300 s limit on a lightly loaded machine, and
   has run past the limit on a heavily loaded one. The slices' gap requests are held off in it and proved in a proof of
   their own (``gap_request``, 14 cycles) to keep it from growing.
