@@ -17,10 +17,10 @@ Missed targets and checks not run
   accumulator bank, the register block, the sequencer and the frame controller. ``make pnr`` with the equivalence of
   the routed netlists, ``make gate-reset`` and ``make gate-top`` have not been run on that RTL, so the layout figures
   of the README and of the physical design notes are those of release 1.0.
-- ``make synth`` on an intermediate state of the memory protection RTL met 3,125 ps with 0.6 ps to spare by the layout
-  estimate, on a path from the fan-out engine's list row register into a multiplier stage
-  (``u_fanout.row_data_q`` to ``u_mul_bid.low_low_q``), with 996,083 cells. See Results in the physical design notes
-  for the run on the final RTL.
+- ``make synth`` on the RTL with memory protection meets 3,125 ps with 4.6 ps to spare by the layout estimate
+  (release 1.0: 25.6 ps). An intermediate state of that RTL met it by 0.6 ps on a path from the fan-out engine's
+  list row register into a multiplier stage. Both are thin, and the unit layouts have not been run to show the
+  margin in layout.
 - The specification does not give a patrol's time per row. At ``PATROL_INTERVAL`` 1 the ECC benches measured about 4
   cycles a row in the fan-out engine, 2 in the symbol lookup and 7 in the scrubber, because each patrol has one row in
   flight. The tests of ``top_ecc`` wait for a second patrol round at the pace they measured, up to 8 cycles a row.
@@ -40,8 +40,8 @@ Missed targets and checks not run
 - The frame controller keeps a slot whose take report is pending out of its offers, so its offers depend on the take
   report within the cycle. The path runs from a tracker register through the frame controller to the sequencer
   registers, and the unit by unit layout times it only as two parts against the port delays.
-- The full design meets 3,125 ps in synthesis with 25.6 ps to spare by the layout estimate (``make synth``). Its
-  margin in layout is not known, because the design is laid out unit by unit, so a path that crosses units (such as
+- The full design meets 3,125 ps in synthesis by the layout estimate (``make synth``). Its margin in layout is not
+  known, because the design is laid out unit by unit, so a path that crosses units (such as
   the take report above) is timed only in parts against the port delays.
 - A layout's slack moves by up to 25 ps when only the hold margin changes (the tracker from 23.1 ps to -1.5 ps, the
   scrubber's hold from 12.9 ps to -6.5 ps, in earlier layouts), so a unit whose slack is under that can miss in a

@@ -167,8 +167,7 @@ Memory protection widens the stored words, and each still fits the tiles that it
 (two code words, 102 bits) and a leg configuration (111 bits) each take one column of ``fakeram7_256x256``, a leg
 state word (175 bits) and a symbol table bucket (two places, 170 bits) each take three columns of
 ``fakeregfile_64x64``, a scrubber list entry (55 bits) one ``fakeram_256x64`` column and a basket word (101 bits) one
-``fakeram7_256x256`` column. No memory needs more tiles. An intermediate synthesis of the protected design held 216
-``fakeram7_256x256``, 256 ``fakeram_256x64`` and 1,112 ``fakeregfile_64x64``.
+``fakeram7_256x256`` column. No memory needs more tiles (see the macro counts under Results).
 
 Each membership list of the scrubber (32,768 entries of 64 bits) is a ``sng_ram_1rw_tree`` of 128
 ``fakeram_256x64`` tiles in 16 groups of 8. A request is registered once, then copied into a register next to the
@@ -219,6 +218,16 @@ Synthesis of the full default build, by ``make synth`` at the slow corner (slack
      - 179,581
      - 1,158,130
      - A stage of the leg pipeline in slice 0 (``u_leg_state.u_pipe.s1_q[410]`` to ``s2_q[372]``)
+   * - ``sng_top`` with memory protection
+     - 4.6
+     - 998,461
+     - 191,760
+     - 1,169,120
+     - A stage of the update pipeline in bank 6 (``u_bank.p1_op[494]`` to ``p2[128]``)
+
+The first row is the release 1.0 sign-off. The second is one run of ``make synth`` on the RTL with memory
+protection, which holds 216 ``fakeram7_256x256``, 256 ``fakeram_256x64`` and 1,112 ``fakeregfile_64x64``. The
+later runs of this section were not repeated on that RTL.
 
 Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
 has no margin.
