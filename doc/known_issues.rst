@@ -53,8 +53,10 @@ Missed targets and checks not run
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
-- ``.ci/run`` took 35 minutes on 8 cores in a clean clone, against the aim of half an hour. Its longest chain is the
-  Verilator build of the top level followed by ``top_traffic`` under coverage.
+- ``.ci/run`` took 51 minutes on 8 cores in a clean clone, against the aim of half an hour, while a synthesis of the
+  full design shared the machine for its first 38 minutes (release 1.0 took 35 minutes alone). Its longest chain is
+  the Verilator build of the top level, which took 816 s in that run, followed by the long top-level benches under
+  coverage.
 - The quick top-level bench (``top``) ran past 600 s under Verilator with coverage beside the other benches, and its
   limit became 900 s, the same as the other top-level benches of its size. When the gap tests came to wait out the
   trigger inhibit of a scanner sweep or two, it ran past 900 s as well, so ``HaltLostInGapTest`` and
@@ -97,7 +99,7 @@ Cover points not hit
 --------------------
 
 None listed. In the last run of every CI bench under Verilator (``make coverage`` inside ``.ci/run``, default seed)
-276 of 276 points were hit.
+356 of 356 points were hit.
 
 Open design points
 ------------------
