@@ -296,12 +296,7 @@ module sng_fanout
     );
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < ROW_BITS; i++) begin
-      host_flip[i] = host_req.flip.valid && ((32'(host_req.flip.bit0) == i) ^
-          (host_req.flip.two && 32'(host_req.flip.bit1) == i));
-    end
-  end
+  assign host_flip = ecc_flip_mask(host_req.flip)[ROW_BITS-1:0];
 
   always_ff @(posedge clk) begin
     host_code_q <= host_code ^ host_flip;

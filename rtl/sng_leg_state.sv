@@ -53,8 +53,8 @@ module sng_leg_state
   logic         [ LEG_CFG_CODE_W-1:0] cfg_wr_data;
   logic         [ LEG_CFG_CODE_W-1:0] cfg_rd_data;
   logic         [ LEG_CFG_CODE_W-1:0] cfg_flip;
-  logic         [              255:0] host_flip_mask;
-  logic         [              255:0] state_flip_mask;
+  logic         [   ECC_FLIP_W-1:0] host_flip_mask;
+  logic         [   ECC_FLIP_W-1:0] state_flip_mask;
   logic                              cfg_fix_write;
   leg_cfg_t                          leg_cfg;
 
@@ -314,8 +314,8 @@ module sng_leg_state
   // without an issue, and an armed host write flips the chosen bits of its code word.
   assign cfg_fix_write = s2_valid && s2.cfg_fix;
   assign cfg_data      = cfg_fix_write ? s2.cfg : host_req.wdata[LEG_CFG_W-1:0];
-  assign host_flip_mask  = flip_mask(host_req.flip);
-  assign state_flip_mask = flip_mask(s2.flip);
+  assign host_flip_mask  = ecc_flip_mask(host_req.flip);
+  assign state_flip_mask = ecc_flip_mask(s2.flip);
   assign cfg_flip        = cfg_write ? host_flip_mask[LEG_CFG_CODE_W-1:0] : '0;
 
   sng_secded_enc #(

@@ -136,17 +136,4 @@ package sng_leg_state_pkg;
     return FRESH_SAME;
   endfunction
 
-  // Bits that an armed host write flips in its stored code word
-  function automatic logic [255:0] flip_mask(input ecc_flip_t flip);
-    logic [255:0] mask;
-    mask = '0;
-    if (flip.valid) begin
-      mask[flip.bit0] = 1'b1;
-      if (flip.two) begin
-        mask[flip.bit1] = !mask[flip.bit1];
-      end
-    end
-    return mask;
-  endfunction
-
 endpackage

@@ -325,6 +325,21 @@ package sng_pkg;
     logic [ECC_BIT_W-1:0] bit1;
   } ecc_flip_t;
 
+  // Mask of the flipped bits. A bit named twice is flipped twice, so it keeps its value.
+  localparam int unsigned ECC_FLIP_W = 1 << ECC_BIT_W;
+
+  function automatic logic [ECC_FLIP_W-1:0] ecc_flip_mask(input ecc_flip_t flip);
+    logic [ECC_FLIP_W-1:0] mask;
+    mask = '0;
+    if (flip.valid) begin
+      mask[flip.bit0] = 1'b1;
+      if (flip.two) begin
+        mask[flip.bit1] = !mask[flip.bit1];
+      end
+    end
+    return mask;
+  endfunction
+
   // New fields go in front, so that the bit positions of the older ones stay as they were
   typedef struct packed {
     ecc_flip_t              flip;

@@ -181,15 +181,6 @@ module sng_scrubber
   );
 
   // Encode host writes, flipping the bits that ECC_INJECT armed
-  function automatic logic [BASKET_WORD_W-1:0] flip_mask(input ecc_flip_t flip, input int unsigned width);
-    logic [BASKET_WORD_W-1:0] mask;
-    for (int unsigned index = 0; index < BASKET_WORD_W; index++) begin
-      mask[index] = flip.valid && (index < width) &&
-          ((32'(flip.bit0) == index) != (flip.two && (32'(flip.bit1) == index)));
-    end
-    return mask;
-  endfunction
-
   logic [      ENTRY_W-1:0] host_list_code;
   logic [BASKET_WORD_W-1:0] host_basket_code;
   logic [      ENTRY_W-1:0] host_list_plain;
@@ -209,8 +200,8 @@ module sng_scrubber
       .code(host_basket_plain)
   );
 
-  assign host_list_code   = host_list_plain ^ flip_mask(host_req.flip, ENTRY_W)[ENTRY_W-1:0];
-  assign host_basket_code = host_basket_plain ^ flip_mask(host_req.flip, BASKET_WORD_W);
+  assign host_list_code   = host_list_plain ^ ecc_flip_mask(host_req.flip)[ENTRY_W-1:0];
+  assign host_basket_code = host_basket_plain ^ ecc_flip_mask(host_req.flip)[BASKET_WORD_W-1:0];
 
   // Patrol every list entry and basket word of both sets
   typedef enum logic [1:0] {

@@ -139,11 +139,7 @@ module sng_symbol_update
       HOST_WRITE:  req_entry = sym_entry_t'(host.req.wdata[SYM_SLOT_W-1:0]);
       default:     req_entry = '0;
     endcase
-    for (int unsigned position = 0; position < CODE_W; position++) begin
-      req_flip[position] = host.req.flip.valid
-                           && ((32'(host.req.flip.bit0) == position)
-                               ^ (host.req.flip.two && (32'(host.req.flip.bit1) == position)));
-    end
+    req_flip = ecc_flip_mask(host.req.flip)[CODE_W-1:0];
   end
 
   sng_secded_enc #(
