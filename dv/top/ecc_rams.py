@@ -10,9 +10,12 @@ from env import cycle_now
 from memories import find_rams
 from model import BasketConfig
 from model.inhibit import HELD
+from model.protection import (LEG_BASIS as MEM_LEG_BASIS, LEG_CONFIG as MEM_LEG_CONFIG, LEG_STATE as MEM_LEG_STATE,
+                              LIST as MEM_LIST, LOG_VALID, MEMORY_NAMES as MEMORIES, SCRUB_BASKET as MEM_SCRUB_BASKET,
+                              SCRUB_LIST as MEM_SCRUB_LIST, SYMBOL as MEM_SYMBOL)
 from regs import (CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1, OP_INSERT,
                   OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD, SCRUB_LIST0,
-                  SCRUB_LIST1, SYMBOL, SYMBOL_SEARCH, TBL_BUSY, TableError)
+                  SCRUB_LIST1, SYMBOL, SYMBOL_SEARCH, TBL_BUSY, TBL_ECC_ERROR, TBL_ERROR, TableError, counter_address)
 from scrubbing import read_slots
 from steps import Steps
 from trig import pack
@@ -26,16 +29,10 @@ ECC_UNCORR_LOG = 0x0110
 STATUS_UNCORRECTABLE = 1
 IRQ_ECC_CORRECTED = 1 << 6
 IRQ_ECC_UNCORRECTABLE = 1 << 7
-TBL_ERROR = 1 << 1
-TBL_ECC_ERROR = 1 << 4
 INJECT_TWO = 1 << 16
 INJECT_ARMED = 1 << 31
-LOG_VALID = 1 << 31
 
-MEMORIES = ["list", "leg_state", "leg_config", "symbol", "scrub_list", "scrub_basket", "leg_basis"]
-MEM_LIST, MEM_LEG_STATE, MEM_LEG_CONFIG, MEM_SYMBOL, MEM_SCRUB_LIST, MEM_SCRUB_BASKET, MEM_LEG_BASIS = range(7)
-ECC_EVENTS = ["CORRECTED", "UNCORRECTABLE"]
-SLICE_ECC_DROP = 11
+ECC_EVENTS = ("CORRECTED", "UNCORRECTABLE")
 
 LIST_ENTRY_CODE_BITS = 51
 LEG_STATE_DATA_BITS = 166
@@ -51,7 +48,7 @@ def ecc_counter(memory, event):
 
 
 def drop_counter(slice_index):
-    return 0x1200 + 0x40 * slice_index + 4 * SLICE_ECC_DROP
+    return counter_address("slice", slice_index, "ECC_DROP")
 
 
 def log_word(memory, slice_index, address, weight_set=0):
