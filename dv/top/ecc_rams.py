@@ -4,15 +4,16 @@ import random
 
 from cocotb.triggers import ClockCycles
 
-from bench import TopTest
+from bench import TopTest, bit
 from cuckoo import placed_id
 from env import cycle_now
 from memories import find_rams
 from model import BasketConfig
 from model.inhibit import HELD
-from model.protection import (LEG_BASIS as MEM_LEG_BASIS, LEG_CONFIG as MEM_LEG_CONFIG, LEG_STATE as MEM_LEG_STATE,
-                              LIST as MEM_LIST, LOG_VALID, MEMORY_NAMES as MEMORIES, SCRUB_BASKET as MEM_SCRUB_BASKET,
-                              SCRUB_LIST as MEM_SCRUB_LIST, SYMBOL as MEM_SYMBOL)
+from model.protection import (DATA_WIDTH, LEG_BASIS as MEM_LEG_BASIS, LEG_CONFIG as MEM_LEG_CONFIG,
+                              LEG_STATE as MEM_LEG_STATE, LIST as MEM_LIST, LOG_VALID, MEMORY_NAMES as MEMORIES,
+                              SCRUB_BASKET as MEM_SCRUB_BASKET, SCRUB_LIST as MEM_SCRUB_LIST, SYMBOL as MEM_SYMBOL,
+                              decode_log)
 from regs import (CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1, OP_INSERT,
                   OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD, SCRUB_LIST0,
                   SCRUB_LIST1, SYMBOL, SYMBOL_SEARCH, TBL_BUSY, TBL_ECC_ERROR, TBL_ERROR, TableError, counter_address)
@@ -49,6 +50,11 @@ def ecc_counter(memory, event):
 
 def drop_counter(slice_index):
     return counter_address("slice", slice_index, "ECC_DROP")
+
+
+def check_bit(memory):
+    """A check bit, not the overall parity bit, of the memory's code word."""
+    return DATA_WIDTH[memory] + 2
 
 
 def log_word(memory, slice_index, address, weight_set=0):
@@ -185,6 +191,78 @@ def list_position(universe, name, basket, weight_set=0):
     row = list_pointers(universe, weight_set)[name] + index // 2
     pair = entries[index - index % 2:index - index % 2 + 2]
     return row, index % 2, pair
+
+
+# Checks against the protection model
+class ProtectionChecks:
+    """Injection and the ECC registers, checked against the protection state that the reference model keeps.
+
+    With irq_low_checked the irq pin must also be low while no ECC interrupt is pending, which holds only
+    while no other interrupt is enabled.
+    """
+
+    irq_low_checked = True
+
+    def key(self, name):
+        item = self.universe.instruments[name]
+        return item.slice, item.leg
+
+    async def inject(self, table, bit0, bit1=None):
+        await arm_injection(self.env.host, table, bit0, bit1)
+        self.model.protection.arm(table, bit0, bit1)
+        self.say(f"ECC_INJECT armed for table {table}: bits {bit0}{'' if bit1 is None else f' and {bit1}'}")
+
+    async def injection_used(self):
+        return await injection_used(self.env.host)
+
+    async def expect_ecc(self, step, exact_uncorrectable=True):
+        """Counters of every memory, ECC_DROP, both logs, the status, the interrupt bits and the irq pin."""
+        host, model = self.env.host, self.model
+        protection = model.protection
+        errors = []
+        for memory, name in enumerate(MEMORIES):
+            for event in ECC_EVENTS:
+                got = await host.read(ecc_counter(memory, event))
+                low, high = model.counters.bounds(("ecc", memory, event))
+                if event == "UNCORRECTABLE" and not exact_uncorrectable:
+                    high = max(high, low) + 10 ** 6
+                if not low <= got <= high:
+                    errors.append(f"{name} {event} {got}, expected {(low, high)}")
+        for slice_index in range(4):
+            got = await host.read(drop_counter(slice_index))
+            low, high = model.counters.bounds(("slice", slice_index, "ECC_DROP"))
+            if not low <= got <= high:
+                errors.append(f"slice {slice_index} ECC_DROP {got}, expected {(low, high)}")
+
+        # Compare the logs and the status
+        for register, want in ((ECC_CORR_LOG, protection.corrected_log),
+                               (ECC_UNCORR_LOG, protection.uncorrectable_log)):
+            got = await host.read(register)
+            if got != want:
+                errors.append(f"log {register:#x} holds {decode_log(got)}, expected {decode_log(want)}")
+        status = await host.read(ECC_STATUS) & STATUS_UNCORRECTABLE
+        if status != int(protection.uncorrectable):
+            errors.append(f"ECC_STATUS.UNCORRECTABLE {status}, expected {int(protection.uncorrectable)}")
+
+        # Compare the interrupt bits and the pin
+        irq = await host.read("IRQ_STATUS")
+        for flag, mask in ((protection.irq_corrected, IRQ_ECC_CORRECTED),
+                           (protection.irq_uncorrectable, IRQ_ECC_UNCORRECTABLE)):
+            if bool(irq & mask) != flag:
+                errors.append(f"IRQ_STATUS {irq:#x}, bit {mask.bit_length() - 1} expected {int(flag)}")
+        pin = bit(self.dut.irq)
+        wanted = int(protection.irq_corrected or protection.irq_uncorrectable)
+        if pin != wanted and (wanted or self.irq_low_checked):
+            errors.append(f"irq {pin} with only the ECC interrupts enabled, expected {wanted}")
+        self.say(f"{step}: ECC registers checked, {len(errors)} wrong")
+        assert not errors, f"{step}: {'; '.join(errors)}"
+
+    async def expect_blocked(self, step):
+        await ClockCycles(self.dut.clk, 200)
+        got = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
+        low, high = self.model.counters.bounds(("out", 0, "BLOCKED"))
+        self.say(f"{step}: BLOCKED {got}")
+        assert low <= got <= high, f"{step}: BLOCKED {got}, expected {(low, high)}"
 
 
 # Model hooks

@@ -4,16 +4,13 @@ import dataclasses
 
 from cocotb.triggers import ClockCycles
 
-from bench import TopTest, bit
-from ecc_rams import (ECC_CORR_LOG, ECC_EVENTS, ECC_INJECT, ECC_STATUS, ECC_UNCORR_LOG, INJECT_ARMED, INJECT_TWO,
-                      IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, NEVER, command, ecc_counter, list_pointers)
+from bench import TopTest
+from ecc_rams import IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, NEVER, ProtectionChecks, command, list_pointers
 from env import cycle_now
 from model import BasketConfig, Entry, LegConfig
 from model import protection as words
 from model.hashes import slice_hash
-from model.protection import DATA_WIDTH, MEMORY_NAMES, decode_log
-from regs import (BASKET_INIT, LEG_CONFIG, LEG_STATE, OP_READ, OP_WRITE, TBL_ECC_ERROR, TBL_ERROR,
-                  counter_address)
+from regs import BASKET_INIT, LEG_CONFIG, LEG_STATE, OP_READ, OP_WRITE, TBL_ECC_ERROR, TBL_ERROR
 from scenario import Instrument, Universe, DEFAULT_BAND
 from scrubbing import LEG_STATE_WRITE_ALL, leg_config_word, leg_state_word
 from steps import P, Steps, pair
@@ -30,10 +27,6 @@ FUTURE = P + BASIS
 
 # First list row of a reinstalled leg, past every row the bring-up writes
 ROLL_ROW = 4_000
-
-
-def check_bit(memory):
-    return DATA_WIDTH[memory] + 2
 
 
 def unpriced_basket(index):
@@ -72,7 +65,7 @@ def futures_universe(seed, unpriced=10):
     return u
 
 
-class FuturesTest(TopTest, Steps):
+class FuturesTest(ProtectionChecks, TopTest, Steps):
     """Futures legs with a basis: host commands on the leg, the ECC registers and frames held open."""
 
     cycle_budget = 300_000
@@ -94,10 +87,6 @@ class FuturesTest(TopTest, Steps):
         self.late = []
         await self.env.host.write("IRQ_ENABLE", IRQ_ECC_CORRECTED | IRQ_ECC_UNCORRECTABLE)
         self.baskets_to_check = [0, 1, 2, 3]
-
-    def key(self, name):
-        item = self.universe.instruments[name]
-        return item.slice, item.leg
 
     def leg(self, name):
         return self.model.tables.legs[self.key(name)]
@@ -205,54 +194,7 @@ class FuturesTest(TopTest, Steps):
         _, word = await self.env.host.table(BASKET_INIT, OP_READ, number | (SLOT_VIEW << 10))
         return (word >> SLOT_MASK_BIT) & 0xFF
 
-    # ECC
-    async def inject(self, table, bit0, bit1=None):
-        value = INJECT_ARMED | (table << 20) | bit0
-        if bit1 is not None:
-            value |= INJECT_TWO | (bit1 << 8)
-        await self.env.host.write(ECC_INJECT, value)
-        self.model.protection.arm(table, bit0, bit1)
-        self.say(f"ECC_INJECT armed for table {table}: bits {bit0}{'' if bit1 is None else f' and {bit1}'}")
-
-    async def injection_used(self):
-        return not await self.env.host.read(ECC_INJECT) & INJECT_ARMED
-
-    async def expect_ecc(self, step):
-        """Counters of every memory, ECC_DROP, both logs, the status and the interrupt bits against the model."""
-        host, model = self.env.host, self.model
-        protection = model.protection
-        errors = []
-        for memory, name in enumerate(MEMORY_NAMES):
-            for event in ECC_EVENTS:
-                got = await host.read(ecc_counter(memory, event))
-                low, high = model.counters.bounds(("ecc", memory, event))
-                if not low <= got <= high:
-                    errors.append(f"{name} {event} {got}, expected {(low, high)}")
-        for slice_index in range(4):
-            got = await host.read(counter_address("slice", slice_index, "ECC_DROP"))
-            low, high = model.counters.bounds(("slice", slice_index, "ECC_DROP"))
-            if not low <= got <= high:
-                errors.append(f"slice {slice_index} ECC_DROP {got}, expected {(low, high)}")
-        logs = ((ECC_CORR_LOG, protection.corrected_log), (ECC_UNCORR_LOG, protection.uncorrectable_log))
-        for register, want in logs:
-            got = await host.read(register)
-            if got != want:
-                errors.append(f"log {register:#x} holds {decode_log(got)}, expected {decode_log(want)}")
-        status = await host.read(ECC_STATUS) & 1
-        if status != int(protection.uncorrectable):
-            errors.append(f"ECC_STATUS.UNCORRECTABLE {status}, expected {int(protection.uncorrectable)}")
-        irq = await host.read("IRQ_STATUS")
-        pin = bit(self.dut.irq)
-        for flag, mask in ((protection.irq_corrected, IRQ_ECC_CORRECTED),
-                           (protection.irq_uncorrectable, IRQ_ECC_UNCORRECTABLE)):
-            if bool(irq & mask) != flag:
-                errors.append(f"IRQ_STATUS {irq:#x}, bit {mask.bit_length() - 1} expected {int(flag)}")
-        wanted = int(protection.irq_corrected or protection.irq_uncorrectable)
-        if pin != wanted:
-            errors.append(f"irq {pin} with only the ECC interrupts enabled, expected {wanted}")
-        self.say(f"{step}: ECC registers checked, {len(errors)} wrong")
-        assert not errors, f"{step}: {'; '.join(errors)}"
-
+    # Counters
     async def wait_counter(self, address, before, limit):
         """Polls a counter until it leaves before; returns the cycles taken, or None when it did not move."""
         host = self.env.host
@@ -263,13 +205,6 @@ class FuturesTest(TopTest, Steps):
                 return cycle_now() - start
             self.watchdog.progress()
         return None
-
-    async def expect_blocked(self, step):
-        await ClockCycles(self.dut.clk, 200)
-        got = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
-        low, high = self.model.counters.bounds(("out", 0, "BLOCKED"))
-        self.say(f"{step}: BLOCKED {got}")
-        assert low <= got <= high, f"{step}: BLOCKED {got}, expected {(low, high)}"
 
     async def check_now(self, numbers, step):
         errors = await self.check_baskets(numbers)

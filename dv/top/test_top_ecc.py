@@ -3,33 +3,18 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from bench import TopTest, bit
+from bench import TopTest
+from ecc_rams import (ECC_STATUS, IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, PATROL_INTERVAL, STATUS_UNCORRECTABLE,
+    ProtectionChecks, check_bit, ecc_counter)
 from env import cycle_now
 from memories import list_layout, symbol_layout
 from model import protection as words
-from model.protection import (DATA_WIDTH, LEG_STATE, LIST, MEMORY_NAMES, SCRUB_BASKET, SCRUB_LIST, SYMBOL, decode_log,
-    place_fields)
+from model.protection import LEG_STATE, LIST, SCRUB_BASKET, SCRUB_LIST, SYMBOL, place_fields
 from regs import (BASKET_INIT, CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LIST0, LIST1, OP_READ, OP_WRITE,
-    SCRUB_BASKET as SCRUB_BASKET_TABLE, SCRUB_LIST0, SYMBOL as SYMBOL_TABLE, TBL_ERROR, counter_address, list_entry)
+    SCRUB_BASKET as SCRUB_BASKET_TABLE, SCRUB_LIST0, SYMBOL as SYMBOL_TABLE, TBL_ECC_ERROR, TBL_ERROR, list_entry)
 from scenario import Universe
 from scrubbing import read_scrub_counters, scrub_basket_word, scrub_entry_word
 from steps import P, Steps, pair
-
-ECC_STATUS = 0x0100
-PATROL_INTERVAL = 0x0104
-ECC_INJECT = 0x0108
-ECC_CORR_LOG = 0x010C
-ECC_UNCORR_LOG = 0x0110
-ECC_COUNTER_BASE = 0x1400
-ECC_COUNTER_STRIDE = 0x08
-SLICE_COUNTER_BASE = 0x1200
-SLICE_COUNTER_STRIDE = 0x40
-SLICE_ECC_DROP = 11
-TBL_ECC_ERROR = 1 << 4
-IRQ_ECC_CORRECTED = 1 << 6
-IRQ_ECC_UNCORRECTABLE = 1 << 7
-INJECT_TWO = 1 << 16
-INJECT_ARMED = 1 << 31
 
 # Patrol rounds in rows, and one scanner sweep in cycles on an idle block
 PATROL_ROWS = {LIST: 10_240, SYMBOL: 2_048, SCRUB_LIST: 67_584, SCRUB_BASKET: 67_584}
@@ -41,21 +26,6 @@ ROUND_MARGIN = 2_048
 # at most 8 cycles, which covers the 3 to 5 cycles of a table read with an error.
 PATROL_ROW_CEILING = 8
 SCRUB_WAIT_LIMIT = 300_000
-
-EVENTS = ("CORRECTED", "UNCORRECTABLE")
-
-
-def ecc_counter(memory, event):
-    return ECC_COUNTER_BASE + memory * ECC_COUNTER_STRIDE + 4 * EVENTS.index(event)
-
-
-def ecc_drop_counter(slice_index):
-    return SLICE_COUNTER_BASE + slice_index * SLICE_COUNTER_STRIDE + 4 * SLICE_ECC_DROP
-
-
-def check_bit(memory):
-    """A check bit, not the overall parity bit, of the memory's code word."""
-    return DATA_WIDTH[memory] + 2
 
 
 def patrol_position(word):
@@ -88,10 +58,11 @@ def universe(seed):
     return u
 
 
-class EccTest(TopTest, Steps):
+class EccTest(ProtectionChecks, TopTest, Steps):
     """One protected memory: two correctable errors, their write-back, then an uncorrectable error and its repair."""
 
     scrubbing = True
+    irq_low_checked = False
     cycle_budget = 400_000
     idle_budget = 100_000
     memory = None
@@ -114,65 +85,7 @@ class EccTest(TopTest, Steps):
         await self.quiesce()
         await self.expect_ecc("bring-up")
 
-    def key(self, name):
-        item = self.universe.instruments[name]
-        return item.slice, item.leg
-
-    async def inject(self, bit0, bit1=None):
-        value = bit0 | (self.table << 20) | INJECT_ARMED
-        if bit1 is not None:
-            value |= (bit1 << 8) | INJECT_TWO
-        await self.env.host.write(ECC_INJECT, value)
-        self.model.protection.arm(self.table, bit0, bit1)
-        self.say(f"ECC_INJECT armed for table {self.table}: bits {bit0}{'' if bit1 is None else f' and {bit1}'}")
-
-    async def armed(self):
-        return bool(await self.env.host.read(ECC_INJECT) & INJECT_ARMED)
-
-    # Expected results
-    async def expect_ecc(self, step, exact_uncorrectable=True):
-        host, model = self.env.host, self.model
-        errors = []
-        for memory in range(6):
-            for event in EVENTS:
-                got = await host.read(ecc_counter(memory, event))
-                low, high = model.counters.bounds(("ecc", memory, event))
-                if event == "UNCORRECTABLE" and not exact_uncorrectable:
-                    high = max(high, low) + 10 ** 6
-                if not low <= got <= high:
-                    errors.append(f"{MEMORY_NAMES[memory]} {event} {got}, expected {(low, high)}")
-        for slice_index in range(4):
-            got = await host.read(ecc_drop_counter(slice_index))
-            low, high = model.counters.bounds(("slice", slice_index, "ECC_DROP"))
-            if not low <= got <= high:
-                errors.append(f"slice {slice_index} ECC_DROP {got}, expected {(low, high)}")
-        corrected = await host.read(ECC_CORR_LOG)
-        if corrected != model.protection.corrected_log:
-            errors.append(f"ECC_CORR_LOG {decode_log(corrected)}, expected {decode_log(model.protection.corrected_log)}")
-        lost = await host.read(ECC_UNCORR_LOG)
-        expected = model.protection.uncorrectable_log
-        if lost != expected:
-            errors.append(f"ECC_UNCORR_LOG {decode_log(lost)}, expected {decode_log(expected)}")
-        status = await host.read(ECC_STATUS) & 1
-        if status != int(model.protection.uncorrectable):
-            errors.append(f"ECC_STATUS.UNCORRECTABLE {status}, expected {int(model.protection.uncorrectable)}")
-        irq = await host.read("IRQ_STATUS")
-        for flag, mask in ((model.protection.irq_corrected, IRQ_ECC_CORRECTED),
-                           (model.protection.irq_uncorrectable, IRQ_ECC_UNCORRECTABLE)):
-            if bool(irq & mask) != flag:
-                errors.append(f"IRQ_STATUS {irq:#x}, bit {mask.bit_length() - 1} expected {int(flag)}")
-        if (model.protection.irq_corrected or model.protection.irq_uncorrectable) and bit(self.dut.irq) != 1:
-            errors.append("irq low with an ECC interrupt enabled and set")
-        self.say(f"{step}: ECC results checked, {len(errors)} wrong")
-        assert not errors, f"{step}: {'; '.join(errors)}"
-
-    async def expect_blocked(self, step):
-        await ClockCycles(self.dut.clk, 200)
-        got = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
-        low, high = self.model.counters.bounds(("out", 0, "BLOCKED"))
-        self.say(f"{step}: BLOCKED {got}")
-        assert low <= got <= high, f"{step}: BLOCKED {got}, expected {(low, high)}"
-
+    # Patrol and scanner rounds
     async def patrol_round(self, what):
         """Runs the patrol until it has found the target word, then for a second round that must count nothing.
 
@@ -215,7 +128,7 @@ class EccTest(TopTest, Steps):
     async def clear_and_rebuild(self, baskets=(0, 1)):
         """Clears ECC_STATUS, checks that every basket is rebuilding and lets the scrubber rebuild the given ones."""
         host = self.env.host
-        await host.write(ECC_STATUS, 1)
+        await host.write(ECC_STATUS, STATUS_UNCORRECTABLE)
         assert self.model.clear_ecc_status(), "the model had no uncorrectable status to clear"
         await self.expect_ecc("status cleared")
         for number in baskets + (1023,):
@@ -275,15 +188,15 @@ class EccTest(TopTest, Steps):
         await self.start()
         data_bit = 9
         for step, bits in (("data bit", (data_bit,)), ("check bit", (check_bit(self.memory),))):
-            await self.inject(*bits)
+            await self.inject(self.table, *bits)
             await self.rewrite()
-            assert not await self.armed(), "ECC_INJECT still armed after the write"
+            assert await self.injection_used(), "ECC_INJECT still armed after the write"
             await self.read_target(step)
             await self.expect_ecc(f"{step} corrected")
         await self.write_back()
         await self.expect_ecc("written back")
 
-        await self.inject(3, 20)
+        await self.inject(self.table, 3, 20)
         await self.before_write()
         await self.rewrite()
         await self.lose()
@@ -381,7 +294,7 @@ class ListSet1Test(ListEntryTest):
     async def before_write(self):
         await self.env.host.table(LIST1, OP_READ, self.row, self.key("L")[0])
         self.model.protection.read(*self.target())
-        assert await self.armed(), "a read used up the injection"
+        assert not await self.injection_used(), "a read used up the injection"
 
     async def lose(self):
         status, word = await self.host_read()

@@ -3,9 +3,9 @@
 import pyuvm
 
 from model.protection import LEG_CONFIG, LEG_STATE
-from regs import LEG_CONFIG as LEG_CONFIG_TABLE, LEG_STATE as LEG_STATE_TABLE, OP_WRITE
+from regs import LEG_CONFIG as LEG_CONFIG_TABLE, LEG_STATE as LEG_STATE_TABLE, OP_WRITE, TBL_ECC_ERROR
 from scrubbing import LEG_STATE_WRITE_ALL, leg_state_word
-from test_top_ecc import TBL_ECC_ERROR, LegWordTest
+from test_top_ecc import LegWordTest
 
 
 @pyuvm.test()

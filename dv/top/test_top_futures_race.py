@@ -6,10 +6,9 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from bankmon import BankMonitor
 from basis import TABLE_DELAY, TableCommandMonitor
 from bench import bit
-from ecc_rams import command
+from ecc_rams import ECC_CORR_LOG, IRQ_ECC_CORRECTED, command, ecc_counter
 from env import cycle_now
-from futures_review import (BASIS, ECC_CORR_LOG, FUTURE, IRQ_ECC_CORRECTED, SWEEP, SWEEP_MARGIN, FuturesTest,
-    ecc_counter, unpriced_basket)
+from futures_review import BASIS, FUTURE, SWEEP, SWEEP_MARGIN, FuturesTest, unpriced_basket
 from model.protection import (LEG_BASIS as MEM_LEG_BASIS, LEG_CONFIG as MEM_LEG_CONFIG, decode_log, leg_basis,
     leg_config, leg_state)
 from regs import LEG_BASIS, LEG_CONFIG, OP_WRITE, REGISTERS, TBL_ECC_ERROR, TBL_ERROR

@@ -4,8 +4,9 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from bench import bit
+from ecc_rams import ECC_STATUS, check_bit
 from env import cycle_now
-from futures_review import BASIS, ECC_STATUS, FUTURE, SWEEP, SWEEP_MARGIN, FuturesTest, check_bit
+from futures_review import BASIS, FUTURE, SWEEP, SWEEP_MARGIN, FuturesTest
 from model.protection import LEG_BASIS as MEM_LEG_BASIS
 from regs import BASKET_INIT, CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LEG_BASIS, OP_READ
 from steps import P
