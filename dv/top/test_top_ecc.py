@@ -67,6 +67,7 @@ class EccTest(ProtectionChecks, TopTest, Steps):
     idle_budget = 100_000
     memory = None
     table = None
+    patrol_name = None
     seed = 70
 
     # Bring-up and model bookkeeping
@@ -124,7 +125,23 @@ class EccTest(ProtectionChecks, TopTest, Steps):
             await ClockCycles(self.dut.clk, min(2_000, end - cycle_now()))
             self.watchdog.progress()
 
-    # Repair
+    # Inhibit and repair
+    async def expect_held(self, record, step):
+        """Sends a record that would fire a basket, and checks that no trigger leaves and BLOCKED counts it."""
+        await self.frame([record])
+        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], f"a trigger under the {step}"
+        await self.expect_blocked(step)
+        await self.quiesce()
+
+    async def reopen(self):
+        """Waits out the gap inhibit, reopens L with a snapshot and ticks L and F."""
+        await self.wait_gap_inhibit()
+        u = self.universe
+        await self.frame([u.snapshot("L", P, P + 100)])
+        await self.frame([u.quote("L", P + 110, P + 210)])
+        await self.frame([u.quote("F", P - 200, P + 50)])
+        self.baskets_to_check = [0, 1]
+
     async def clear_and_rebuild(self, baskets=(0, 1)):
         """Clears ECC_STATUS, checks that every basket is rebuilding and lets the scrubber rebuild the given ones."""
         host = self.env.host
@@ -167,12 +184,15 @@ class EccTest(ProtectionChecks, TopTest, Steps):
         raise NotImplementedError
 
     async def read_target(self, step):
-        """Makes the memory's reader read the target word once."""
-        raise NotImplementedError
+        """Makes the memory's reader read the target word once, by default with two ticks of L."""
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.frame([u.quote("L", P, P + 100)])
 
     async def write_back(self):
         """Lets the owner write the corrected word back, then checks that a later round finds nothing."""
-        raise NotImplementedError
+        await self.patrol_round(self.patrol_name)
+        await self.env.host.write(PATROL_INTERVAL, 0)
 
     async def lose(self):
         """Reads the word with two flipped bits and checks the action of the memory."""
@@ -209,6 +229,7 @@ class ListEntryTest(EccTest):
 
     memory = LIST
     table = LIST0
+    patrol_name = "fan-out patrol round"
     weight_set = 0
 
     def target(self):
@@ -224,24 +245,11 @@ class ListEntryTest(EccTest):
                                            entries[1] if len(entries) > 1 else None)
         self.model.protection.write(self.table, self.target())
 
-    async def read_target(self, step):
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        await self.frame([u.quote("L", P, P + 100)])
-
-    async def write_back(self):
-        host = self.env.host
-        await self.patrol_round("fan-out patrol round")
-        await host.write(PATROL_INTERVAL, 0)
-
     async def lose(self):
         u = self.universe
         await self.frame([u.quote("L", P + 100, P + 200)])
         await self.expect_ecc("entry lost")
-        await self.frame([u.quote("E", P - 300, P - 10)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
-        await self.expect_blocked("inhibit")
-        await self.quiesce()
+        await self.expect_held(u.quote("E", P - 300, P - 10), "inhibit")
 
     async def repair(self):
         await self.rewrite()
@@ -303,11 +311,7 @@ class ListSet1Test(ListEntryTest):
         assert status & TBL_ECC_ERROR and not status & TBL_ERROR, f"list row read status {status:#x}"
         assert word == stored, f"list row read {word:#x}, expected the stored data {stored:#x}"
         await self.expect_ecc("row read with two flipped bits")
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
-        await self.expect_blocked("inhibit")
-        await self.quiesce()
+        await self.expect_held(self.universe.quote("L", P + 100, P + 200), "inhibit")
 
     async def repair(self):
         await self.rewrite()
@@ -327,11 +331,6 @@ class LegWordTest(EccTest):
         key = self.key("L")
         return ((words.leg_state if self.memory == LEG_STATE else words.leg_config)(*key),)
 
-    async def read_target(self, step):
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        await self.frame([u.quote("L", P, P + 100)])
-
     async def write_back(self):
         await self.wait_round(SWEEP + ROUND_MARGIN, "a scanner sweep")
         self.model.scanner_sweep()
@@ -344,21 +343,13 @@ class LegWordTest(EccTest):
 
         # The scanner may also read the word before the repair, once a sweep
         await self.expect_ecc("record lost", exact_uncorrectable=False)
-        await self.frame([u.quote("F", P - 300, P - 10)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
-        await self.expect_blocked("inhibit")
-        await self.quiesce()
+        await self.expect_held(u.quote("F", P - 300, P - 10), "inhibit")
 
     async def repair(self):
         await self.rewrite_clean()
         self.model.counters.maybe(("ecc", self.memory, "UNCORRECTABLE"), 2)
         await self.clear_and_rebuild()
-        await self.wait_gap_inhibit()
-        u = self.universe
-        await self.frame([u.snapshot("L", P, P + 100)])
-        await self.frame([u.quote("L", P + 110, P + 210)])
-        await self.frame([u.quote("F", P - 200, P + 50)])
-        self.baskets_to_check = [0, 1]
+        await self.reopen()
 
     async def rewrite_clean(self):
         await self.rewrite()
@@ -370,6 +361,7 @@ class SymbolTest(EccTest):
 
     memory = SYMBOL
     table = SYMBOL_TABLE
+    patrol_name = "lookup patrol round"
     seed = 73
 
     def target(self):
@@ -389,40 +381,22 @@ class SymbolTest(EccTest):
         await self.env.host.table(SYMBOL_TABLE, OP_WRITE, place.address, slice_index, ident | leg << 64 | 1 << 76)
         self.model.protection.write(self.table, self.target())
 
-    async def read_target(self, step):
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        await self.frame([u.quote("L", P, P + 100)])
-
-    async def write_back(self):
-        host = self.env.host
-        await self.patrol_round("lookup patrol round")
-        await host.write(PATROL_INTERVAL, 0)
-
     async def lose(self):
         u = self.universe
         await self.frame([u.quote("L", P + 100, P + 200)])
         await self.expect_ecc("record lost")
-        await self.frame([u.quote("F", P - 300, P - 10)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the gap inhibit"
-        await self.expect_blocked("gap inhibit")
-        await self.quiesce()
+        await self.expect_held(u.quote("F", P - 300, P - 10), "gap inhibit")
 
     async def repair(self):
         await self.rewrite()
-        await self.wait_gap_inhibit()
-        u = self.universe
-        await self.frame([u.snapshot("L", P, P + 100)])
-        await self.frame([u.quote("L", P + 110, P + 210)])
-        await self.frame([u.quote("F", P - 200, P + 50)])
-        self.baskets_to_check = [0, 1]
+        await self.reopen()
 
 
 class ScrubWordTest(EccTest):
     """A scrubber table word of basket 1, read by the host, the passes and the scrubber's patrol."""
 
     basket = 1
-
+    patrol_name = "scrubber patrol round"
     seed = 74
     cycle_budget = 500_000
 
@@ -431,11 +405,6 @@ class ScrubWordTest(EccTest):
         self.model.protection.read(*self.target())
         assert word == self.data() and not status & (TBL_ERROR | TBL_ECC_ERROR), \
             f"{step}: read {word:#x} status {status:#x}, expected {self.data():#x}"
-
-    async def write_back(self):
-        host = self.env.host
-        await self.patrol_round("scrubber patrol round")
-        await host.write(PATROL_INTERVAL, 0)
 
     async def second_round(self, cycles, what):
         # Read the word back instead when the pace was not measured, because a scrubber round at the ceiling
