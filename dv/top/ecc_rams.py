@@ -481,6 +481,13 @@ class EccTest(TopTest, Steps):
             basket.config = BasketConfig(basket.config.enable, buy, sell, basket.config.coverage_threshold)
             await self.env.host.write_basket_config(number, basket.config)
 
+    async def spoil_state(self, item, flipped):
+        """Rewrites the leg's reference with an injection armed, so the stored state word has flipped bits."""
+        host = self.env.host
+        await arm_injection(host, LEG_STATE, *flipped)
+        await host.write_reference(item.slice, item.leg, item.reference)
+        assert await injection_used(host), "ECC_INJECT still armed after the leg state write"
+
     async def read_leg_word(self, name):
         """The stored data bits of a leg state word, and the status of the read."""
         item = self.universe.instruments[name]

@@ -158,9 +158,7 @@ class HaltLostToLegStateTest(EccTest):
 
         # Store L's state word with a data bit and a check bit flipped
         item = u.instruments["L"]
-        await arm_injection(host, LEG_STATE, *self.flipped)
-        await host.write_reference(item.slice, item.leg, item.reference)
-        assert await injection_used(host), "ECC_INJECT still armed after the leg state write"
+        await self.spoil_state(item, self.flipped)
         self.ecc.inhibit = True
         await self.lose("L", [u.halt("L")])
         gap = [await host.read(counter_address("track", lane, "GAP")) for lane in (0, 1)]
@@ -402,9 +400,7 @@ class SwapWithLegStateErrorTest(EccTest):
             await self.frame([u.quote(name, P, P + 100)], lanes=(0, 1))
 
         item = u.instruments["X"]
-        await arm_injection(host, LEG_STATE, *self.flipped)
-        await host.write_reference(item.slice, item.leg, item.reference)
-        assert await injection_used(host), "ECC_INJECT still armed after the leg state write"
+        await self.spoil_state(item, self.flipped)
         self.ecc.inhibit = True
 
         # Run the swap over the bad word
