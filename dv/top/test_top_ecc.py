@@ -3,33 +3,18 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from bench import TopTest, bit
+from bench import TopTest
+from ecc_rams import (ECC_STATUS, IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, PATROL_INTERVAL, STATUS_UNCORRECTABLE,
+    ProtectionChecks, check_bit, ecc_counter)
 from env import cycle_now
 from memories import list_layout, symbol_layout
 from model import protection as words
-from model.protection import (DATA_WIDTH, LEG_STATE, LIST, MEMORY_NAMES, SCRUB_BASKET, SCRUB_LIST, SYMBOL, decode_log,
-    place_fields)
+from model.protection import LEG_STATE, LIST, SCRUB_BASKET, SCRUB_LIST, SYMBOL, place_fields
 from regs import (BASKET_INIT, CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LIST0, LIST1, OP_READ, OP_WRITE,
-    SCRUB_BASKET as SCRUB_BASKET_TABLE, SCRUB_LIST0, SYMBOL as SYMBOL_TABLE, TBL_ERROR, counter_address, list_entry)
+    SCRUB_BASKET as SCRUB_BASKET_TABLE, SCRUB_LIST0, SYMBOL as SYMBOL_TABLE, TBL_ECC_ERROR, TBL_ERROR, list_entry)
 from scenario import Universe
 from scrubbing import read_scrub_counters, scrub_basket_word, scrub_entry_word
 from steps import P, Steps, pair
-
-ECC_STATUS = 0x0100
-PATROL_INTERVAL = 0x0104
-ECC_INJECT = 0x0108
-ECC_CORR_LOG = 0x010C
-ECC_UNCORR_LOG = 0x0110
-ECC_COUNTER_BASE = 0x1400
-ECC_COUNTER_STRIDE = 0x08
-SLICE_COUNTER_BASE = 0x1200
-SLICE_COUNTER_STRIDE = 0x40
-SLICE_ECC_DROP = 11
-TBL_ECC_ERROR = 1 << 4
-IRQ_ECC_CORRECTED = 1 << 6
-IRQ_ECC_UNCORRECTABLE = 1 << 7
-INJECT_TWO = 1 << 16
-INJECT_ARMED = 1 << 31
 
 # Patrol rounds in rows, and one scanner sweep in cycles on an idle block
 PATROL_ROWS = {LIST: 10_240, SYMBOL: 2_048, SCRUB_LIST: 67_584, SCRUB_BASKET: 67_584}
@@ -41,21 +26,6 @@ ROUND_MARGIN = 2_048
 # at most 8 cycles, which covers the 3 to 5 cycles of a table read with an error.
 PATROL_ROW_CEILING = 8
 SCRUB_WAIT_LIMIT = 300_000
-
-EVENTS = ("CORRECTED", "UNCORRECTABLE")
-
-
-def ecc_counter(memory, event):
-    return ECC_COUNTER_BASE + memory * ECC_COUNTER_STRIDE + 4 * EVENTS.index(event)
-
-
-def ecc_drop_counter(slice_index):
-    return SLICE_COUNTER_BASE + slice_index * SLICE_COUNTER_STRIDE + 4 * SLICE_ECC_DROP
-
-
-def check_bit(memory):
-    """A check bit, not the overall parity bit, of the memory's code word."""
-    return DATA_WIDTH[memory] + 2
 
 
 def patrol_position(word):
@@ -88,14 +58,16 @@ def universe(seed):
     return u
 
 
-class EccTest(TopTest, Steps):
+class EccTest(ProtectionChecks, TopTest, Steps):
     """One protected memory: two correctable errors, their write-back, then an uncorrectable error and its repair."""
 
     scrubbing = True
+    irq_low_checked = False
     cycle_budget = 400_000
     idle_budget = 100_000
     memory = None
     table = None
+    patrol_name = None
     seed = 70
 
     # Bring-up and model bookkeeping
@@ -114,65 +86,7 @@ class EccTest(TopTest, Steps):
         await self.quiesce()
         await self.expect_ecc("bring-up")
 
-    def key(self, name):
-        item = self.universe.instruments[name]
-        return item.slice, item.leg
-
-    async def inject(self, bit0, bit1=None):
-        value = bit0 | (self.table << 20) | INJECT_ARMED
-        if bit1 is not None:
-            value |= (bit1 << 8) | INJECT_TWO
-        await self.env.host.write(ECC_INJECT, value)
-        self.model.protection.arm(self.table, bit0, bit1)
-        self.say(f"ECC_INJECT armed for table {self.table}: bits {bit0}{'' if bit1 is None else f' and {bit1}'}")
-
-    async def armed(self):
-        return bool(await self.env.host.read(ECC_INJECT) & INJECT_ARMED)
-
-    # Expected results
-    async def expect_ecc(self, step, exact_uncorrectable=True):
-        host, model = self.env.host, self.model
-        errors = []
-        for memory in range(6):
-            for event in EVENTS:
-                got = await host.read(ecc_counter(memory, event))
-                low, high = model.counters.bounds(("ecc", memory, event))
-                if event == "UNCORRECTABLE" and not exact_uncorrectable:
-                    high = max(high, low) + 10 ** 6
-                if not low <= got <= high:
-                    errors.append(f"{MEMORY_NAMES[memory]} {event} {got}, expected {(low, high)}")
-        for slice_index in range(4):
-            got = await host.read(ecc_drop_counter(slice_index))
-            low, high = model.counters.bounds(("slice", slice_index, "ECC_DROP"))
-            if not low <= got <= high:
-                errors.append(f"slice {slice_index} ECC_DROP {got}, expected {(low, high)}")
-        corrected = await host.read(ECC_CORR_LOG)
-        if corrected != model.protection.corrected_log:
-            errors.append(f"ECC_CORR_LOG {decode_log(corrected)}, expected {decode_log(model.protection.corrected_log)}")
-        lost = await host.read(ECC_UNCORR_LOG)
-        expected = model.protection.uncorrectable_log
-        if lost != expected:
-            errors.append(f"ECC_UNCORR_LOG {decode_log(lost)}, expected {decode_log(expected)}")
-        status = await host.read(ECC_STATUS) & 1
-        if status != int(model.protection.uncorrectable):
-            errors.append(f"ECC_STATUS.UNCORRECTABLE {status}, expected {int(model.protection.uncorrectable)}")
-        irq = await host.read("IRQ_STATUS")
-        for flag, mask in ((model.protection.irq_corrected, IRQ_ECC_CORRECTED),
-                           (model.protection.irq_uncorrectable, IRQ_ECC_UNCORRECTABLE)):
-            if bool(irq & mask) != flag:
-                errors.append(f"IRQ_STATUS {irq:#x}, bit {mask.bit_length() - 1} expected {int(flag)}")
-        if (model.protection.irq_corrected or model.protection.irq_uncorrectable) and bit(self.dut.irq) != 1:
-            errors.append("irq low with an ECC interrupt enabled and set")
-        self.say(f"{step}: ECC results checked, {len(errors)} wrong")
-        assert not errors, f"{step}: {'; '.join(errors)}"
-
-    async def expect_blocked(self, step):
-        await ClockCycles(self.dut.clk, 200)
-        got = await self.env.host.read(counter_address("out", 0, "BLOCKED"))
-        low, high = self.model.counters.bounds(("out", 0, "BLOCKED"))
-        self.say(f"{step}: BLOCKED {got}")
-        assert low <= got <= high, f"{step}: BLOCKED {got}, expected {(low, high)}"
-
+    # Patrol and scanner rounds
     async def patrol_round(self, what):
         """Runs the patrol until it has found the target word, then for a second round that must count nothing.
 
@@ -211,11 +125,27 @@ class EccTest(TopTest, Steps):
             await ClockCycles(self.dut.clk, min(2_000, end - cycle_now()))
             self.watchdog.progress()
 
-    # Repair
+    # Inhibit and repair
+    async def expect_held(self, record, step):
+        """Sends a record that would fire a basket, and checks that no trigger leaves and BLOCKED counts it."""
+        await self.frame([record])
+        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], f"a trigger under the {step}"
+        await self.expect_blocked(step)
+        await self.quiesce()
+
+    async def reopen(self):
+        """Waits out the gap inhibit, reopens L with a snapshot and ticks L and F."""
+        await self.wait_gap_inhibit()
+        u = self.universe
+        await self.frame([u.snapshot("L", P, P + 100)])
+        await self.frame([u.quote("L", P + 110, P + 210)])
+        await self.frame([u.quote("F", P - 200, P + 50)])
+        self.baskets_to_check = [0, 1]
+
     async def clear_and_rebuild(self, baskets=(0, 1)):
         """Clears ECC_STATUS, checks that every basket is rebuilding and lets the scrubber rebuild the given ones."""
         host = self.env.host
-        await host.write(ECC_STATUS, 1)
+        await host.write(ECC_STATUS, STATUS_UNCORRECTABLE)
         assert self.model.clear_ecc_status(), "the model had no uncorrectable status to clear"
         await self.expect_ecc("status cleared")
         for number in baskets + (1023,):
@@ -254,12 +184,15 @@ class EccTest(TopTest, Steps):
         raise NotImplementedError
 
     async def read_target(self, step):
-        """Makes the memory's reader read the target word once."""
-        raise NotImplementedError
+        """Makes the memory's reader read the target word once, by default with two ticks of L."""
+        u = self.universe
+        await self.frame([u.quote("L", P + 100, P + 200)])
+        await self.frame([u.quote("L", P, P + 100)])
 
     async def write_back(self):
         """Lets the owner write the corrected word back, then checks that a later round finds nothing."""
-        raise NotImplementedError
+        await self.patrol_round(self.patrol_name)
+        await self.env.host.write(PATROL_INTERVAL, 0)
 
     async def lose(self):
         """Reads the word with two flipped bits and checks the action of the memory."""
@@ -275,15 +208,15 @@ class EccTest(TopTest, Steps):
         await self.start()
         data_bit = 9
         for step, bits in (("data bit", (data_bit,)), ("check bit", (check_bit(self.memory),))):
-            await self.inject(*bits)
+            await self.inject(self.table, *bits)
             await self.rewrite()
-            assert not await self.armed(), "ECC_INJECT still armed after the write"
+            assert await self.injection_used(), "ECC_INJECT still armed after the write"
             await self.read_target(step)
             await self.expect_ecc(f"{step} corrected")
         await self.write_back()
         await self.expect_ecc("written back")
 
-        await self.inject(3, 20)
+        await self.inject(self.table, 3, 20)
         await self.before_write()
         await self.rewrite()
         await self.lose()
@@ -296,6 +229,7 @@ class ListEntryTest(EccTest):
 
     memory = LIST
     table = LIST0
+    patrol_name = "fan-out patrol round"
     weight_set = 0
 
     def target(self):
@@ -311,24 +245,11 @@ class ListEntryTest(EccTest):
                                            entries[1] if len(entries) > 1 else None)
         self.model.protection.write(self.table, self.target())
 
-    async def read_target(self, step):
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        await self.frame([u.quote("L", P, P + 100)])
-
-    async def write_back(self):
-        host = self.env.host
-        await self.patrol_round("fan-out patrol round")
-        await host.write(PATROL_INTERVAL, 0)
-
     async def lose(self):
         u = self.universe
         await self.frame([u.quote("L", P + 100, P + 200)])
         await self.expect_ecc("entry lost")
-        await self.frame([u.quote("E", P - 300, P - 10)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
-        await self.expect_blocked("inhibit")
-        await self.quiesce()
+        await self.expect_held(u.quote("E", P - 300, P - 10), "inhibit")
 
     async def repair(self):
         await self.rewrite()
@@ -381,7 +302,7 @@ class ListSet1Test(ListEntryTest):
     async def before_write(self):
         await self.env.host.table(LIST1, OP_READ, self.row, self.key("L")[0])
         self.model.protection.read(*self.target())
-        assert await self.armed(), "a read used up the injection"
+        assert not await self.injection_used(), "a read used up the injection"
 
     async def lose(self):
         status, word = await self.host_read()
@@ -390,11 +311,7 @@ class ListSet1Test(ListEntryTest):
         assert status & TBL_ECC_ERROR and not status & TBL_ERROR, f"list row read status {status:#x}"
         assert word == stored, f"list row read {word:#x}, expected the stored data {stored:#x}"
         await self.expect_ecc("row read with two flipped bits")
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
-        await self.expect_blocked("inhibit")
-        await self.quiesce()
+        await self.expect_held(self.universe.quote("L", P + 100, P + 200), "inhibit")
 
     async def repair(self):
         await self.rewrite()
@@ -414,11 +331,6 @@ class LegWordTest(EccTest):
         key = self.key("L")
         return ((words.leg_state if self.memory == LEG_STATE else words.leg_config)(*key),)
 
-    async def read_target(self, step):
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        await self.frame([u.quote("L", P, P + 100)])
-
     async def write_back(self):
         await self.wait_round(SWEEP + ROUND_MARGIN, "a scanner sweep")
         self.model.scanner_sweep()
@@ -431,21 +343,13 @@ class LegWordTest(EccTest):
 
         # The scanner may also read the word before the repair, once a sweep
         await self.expect_ecc("record lost", exact_uncorrectable=False)
-        await self.frame([u.quote("F", P - 300, P - 10)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the inhibit"
-        await self.expect_blocked("inhibit")
-        await self.quiesce()
+        await self.expect_held(u.quote("F", P - 300, P - 10), "inhibit")
 
     async def repair(self):
         await self.rewrite_clean()
         self.model.counters.maybe(("ecc", self.memory, "UNCORRECTABLE"), 2)
         await self.clear_and_rebuild()
-        await self.wait_gap_inhibit()
-        u = self.universe
-        await self.frame([u.snapshot("L", P, P + 100)])
-        await self.frame([u.quote("L", P + 110, P + 210)])
-        await self.frame([u.quote("F", P - 200, P + 50)])
-        self.baskets_to_check = [0, 1]
+        await self.reopen()
 
     async def rewrite_clean(self):
         await self.rewrite()
@@ -457,6 +361,7 @@ class SymbolTest(EccTest):
 
     memory = SYMBOL
     table = SYMBOL_TABLE
+    patrol_name = "lookup patrol round"
     seed = 73
 
     def target(self):
@@ -476,40 +381,22 @@ class SymbolTest(EccTest):
         await self.env.host.table(SYMBOL_TABLE, OP_WRITE, place.address, slice_index, ident | leg << 64 | 1 << 76)
         self.model.protection.write(self.table, self.target())
 
-    async def read_target(self, step):
-        u = self.universe
-        await self.frame([u.quote("L", P + 100, P + 200)])
-        await self.frame([u.quote("L", P, P + 100)])
-
-    async def write_back(self):
-        host = self.env.host
-        await self.patrol_round("lookup patrol round")
-        await host.write(PATROL_INTERVAL, 0)
-
     async def lose(self):
         u = self.universe
         await self.frame([u.quote("L", P + 100, P + 200)])
         await self.expect_ecc("record lost")
-        await self.frame([u.quote("F", P - 300, P - 10)])
-        assert not [m for m in self.triggers() if m.cycle > cycle_now() - 500], "a trigger under the gap inhibit"
-        await self.expect_blocked("gap inhibit")
-        await self.quiesce()
+        await self.expect_held(u.quote("F", P - 300, P - 10), "gap inhibit")
 
     async def repair(self):
         await self.rewrite()
-        await self.wait_gap_inhibit()
-        u = self.universe
-        await self.frame([u.snapshot("L", P, P + 100)])
-        await self.frame([u.quote("L", P + 110, P + 210)])
-        await self.frame([u.quote("F", P - 200, P + 50)])
-        self.baskets_to_check = [0, 1]
+        await self.reopen()
 
 
 class ScrubWordTest(EccTest):
     """A scrubber table word of basket 1, read by the host, the passes and the scrubber's patrol."""
 
     basket = 1
-
+    patrol_name = "scrubber patrol round"
     seed = 74
     cycle_budget = 500_000
 
@@ -518,11 +405,6 @@ class ScrubWordTest(EccTest):
         self.model.protection.read(*self.target())
         assert word == self.data() and not status & (TBL_ERROR | TBL_ECC_ERROR), \
             f"{step}: read {word:#x} status {status:#x}, expected {self.data():#x}"
-
-    async def write_back(self):
-        host = self.env.host
-        await self.patrol_round("scrubber patrol round")
-        await host.write(PATROL_INTERVAL, 0)
 
     async def second_round(self, cycles, what):
         # Read the word back instead when the pace was not measured, because a scrubber round at the ceiling
