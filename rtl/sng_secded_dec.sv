@@ -14,35 +14,21 @@ module sng_secded_dec
     output logic              uncorrectable
 );
 
-  // Code position of each data bit
-  function automatic logic [DATA_W-1:0][CHECK_W-1:0] data_positions();
-    logic [DATA_W-1:0][CHECK_W-1:0] positions;
-    int unsigned position;
-    position = 3;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      while ((position & (position - 1)) == 0) begin
-        position++;
-      end
-      positions[i] = CHECK_W'(position);
-      position++;
-    end
-    return positions;
-  endfunction
+  // Code position of each data bit, and the data bits that feed each check bit
+  logic [ DATA_W-1:0][CHECK_W-1:0] positions;
+  logic [CHECK_W-1:0][ DATA_W-1:0] masks;
 
-  function automatic logic [CHECK_W-1:0][DATA_W-1:0] check_masks();
-    logic [DATA_W-1:0][CHECK_W-1:0] positions;
-    logic [CHECK_W-1:0][DATA_W-1:0] masks;
-    positions = data_positions();
-    for (int unsigned j = 0; j < CHECK_W; j++) begin
-      for (int unsigned i = 0; i < DATA_W; i++) begin
-        masks[j][i] = positions[i][j];
-      end
-    end
-    return masks;
-  endfunction
+  // Place data bit i at the i-th code position that is not a power of two, as the encoder does
+  for (genvar i = 0; i < DATA_W; i++) begin : g_position
+    localparam int unsigned POSITION = i + 1 + $clog2(i + 2 + $clog2(i + 2));
 
-  localparam logic [DATA_W-1:0][CHECK_W-1:0] POSITIONS = data_positions();
-  localparam logic [CHECK_W-1:0][DATA_W-1:0] MASKS = check_masks();
+    assign positions[i] = CHECK_W'(POSITION);
+
+    for (genvar j = 0; j < CHECK_W; j++) begin : g_mask
+      assign masks[j][i] = POSITION[j];
+    end
+  end
+
   localparam int unsigned LAST_POSITION = DATA_W + CHECK_W;
 
   logic [ DATA_W-1:0] data_raw;
@@ -58,14 +44,14 @@ module sng_secded_dec
 
   // Compute the syndrome and the overall parity
   for (genvar j = 0; j < CHECK_W; j++) begin : g_syndrome
-    assign syndrome[j] = check_raw[j] ^ (^(data_raw & MASKS[j]));
+    assign syndrome[j] = check_raw[j] ^ (^(data_raw & masks[j]));
   end
 
   assign parity_error = ^code;
 
   // Locate a single flipped bit
   for (genvar i = 0; i < DATA_W; i++) begin : g_data_flip
-    assign data_flip[i] = parity_error && (syndrome == POSITIONS[i]);
+    assign data_flip[i] = parity_error && (syndrome == positions[i]);
   end
 
   for (genvar j = 0; j < CHECK_W; j++) begin : g_check_flip

@@ -12,29 +12,22 @@ module sng_secded_enc
 );
 
   // Data bits that feed each check bit
-  function automatic logic [CHECK_W-1:0][DATA_W-1:0] check_masks();
-    logic [CHECK_W-1:0][DATA_W-1:0] masks;
-    int unsigned position;
-    masks = '0;
-    position = 3;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      while ((position & (position - 1)) == 0) begin
-        position++;
-      end
-      for (int unsigned j = 0; j < CHECK_W; j++) begin
-        masks[j][i] = position[j];
-      end
-      position++;
-    end
-    return masks;
-  endfunction
+  logic [CHECK_W-1:0][DATA_W-1:0] masks;
 
-  localparam logic [CHECK_W-1:0][DATA_W-1:0] MASKS = check_masks();
+  // Place data bit i at the i-th code position that is not a power of two. The closed form stands in for a search
+  // loop in a constant function, whose lines the line coverage counts as never run.
+  for (genvar i = 0; i < DATA_W; i++) begin : g_position
+    localparam int unsigned POSITION = i + 1 + $clog2(i + 2 + $clog2(i + 2));
+
+    for (genvar j = 0; j < CHECK_W; j++) begin : g_mask
+      assign masks[j][i] = POSITION[j];
+    end
+  end
 
   logic [CHECK_W-1:0] check;
 
   for (genvar j = 0; j < CHECK_W; j++) begin : g_check
-    assign check[j] = ^(data & MASKS[j]);
+    assign check[j] = ^(data & masks[j]);
   end
 
   assign code = {^{data, check}, check, data};
