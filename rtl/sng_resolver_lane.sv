@@ -232,57 +232,67 @@ module sng_resolver_lane
   // Hang arm changes on every open slot of the mask
   assign spec_slots = s3.slot_mask & slot_spec;
 
-  // Settle provisional arm changes
+  // Settle a provisional arm change once its slots commit or one of them is killed
+  function automatic arm_t settle(arm_t value, logic [SLOTS-1:0] open, logic [SLOTS-1:0] killed);
+    settle       = value;
+    settle.slots = value.slots & open;
+    if (|(value.slots & killed)) begin
+      settle.armed = value.base;
+      settle.slots = '0;
+    end
+  endfunction
+
   arm_t [BANK_ROWS-1:0][1:0] arm;
   arm_t [BANK_ROWS-1:0][1:0] arm_resolved;
-  logic [BANK_ROWS-1:0][1:0] provisional;
-  logic [BANK_ROWS-1:0][1:0] outgrown;
 
+  // Settle every row for the registers
   always_comb begin
     for (int row = 0; row < BANK_ROWS; row++) begin
       for (int side = 0; side < 2; side++) begin
-        arm_resolved[row][side]       = arm[row][side];
-        arm_resolved[row][side].slots = arm[row][side].slots & slot_spec;
-        if (|(arm[row][side].slots & slot_kill)) begin
-          arm_resolved[row][side].armed = arm[row][side].base;
-          arm_resolved[row][side].slots = '0;
-        end
-        provisional[row][side] = |arm_resolved[row][side].slots;
-
-        // Compare every row with the evaluation's open slots before the row is picked, to keep the compare off the
-        // path through the arm read. A pending set lies inside the basket's mask, so a set that differs is larger.
-        outgrown[row][side] = provisional[row][side] && |(spec_slots & ~arm_resolved[row][side].slots);
+        arm_resolved[row][side] = settle(arm[row][side], slot_spec, slot_kill);
       end
     end
   end
 
-  logic [ROW_W-1:0]            s3_row;
-  logic [      1:0]            holds;
-  logic [      1:0]            armed;
-  logic [      1:0]            fire;
-  logic [      1:0]            would_fire;
-  logic [      1:0]            differs;
-  logic [      1:0]            rearm;
-  arm_t [      1:0]            arm_next;
+  logic [ROW_W-1:0] s3_row;
+  arm_t [      1:0] row_arm;
+  logic [      1:0] provisional;
+  logic [      1:0] holds;
+  logic [      1:0] armed;
+  logic [      1:0] fire;
+  logic [      1:0] would_fire;
+  logic [      1:0] differs;
+  logic [      1:0] rearm;
+  arm_t [      1:0] arm_next;
 
   assign s3_row = basket_row(s3.basket);
   assign holds  = {s3_sell_holds, s3_buy_holds};
 
+  // Pick the row from the registers before settling it. The slot states come late in the cycle, and settling
+  // every row first put the row select between them and the fire decision.
   always_comb begin
     for (int side = 0; side < 2; side++) begin
-      armed[side] = arm_resolved[s3_row][side].armed;
+      row_arm[side]     = settle(arm[s3_row][side], slot_spec, slot_kill);
+      provisional[side] = |row_arm[side].slots;
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      armed[side] = row_arm[side].armed;
       would_fire[side] = holds[side] && s3.gates_open && trigger_enable && armed[side] && s3.tick;
       fire[side] = would_fire[side] && !blocked;
 
-      // Leave a side alone while its change hangs on another slot set
-      differs[side] = outgrown[s3_row][side];
+      // Leave a side alone while its change hangs on another slot set. A pending set lies inside the basket's
+      // mask, so a set that differs is larger.
+      differs[side] = provisional[side] && |(spec_slots & ~row_arm[side].slots);
 
       rearm[side] = !holds[side] && !armed[side] && !rearm_blocked && !differs[side];
 
       // Load the base without waiting for the fire decision. It is read only while slots are set, and merged
       // changes keep the value from before the first one.
-      arm_next[side] = arm_resolved[s3_row][side];
-      if (!provisional[s3_row][side]) begin
+      arm_next[side] = row_arm[side];
+      if (!provisional[side]) begin
         arm_next[side].base = armed[side];
       end
 
