@@ -182,21 +182,35 @@ module sng_resolver
   assign trig_sent.data = sent_msg.tag;
 
   // Blocked sides can come from every lane at once, so count them out one a cycle
+  localparam int unsigned NOW_W = BANK_W + 2;
+  localparam int unsigned HIGH_W = BLOCKED_W - NOW_W;
+
   logic [BLOCKED_W-1:0] blocked_backlog;
-  logic [BANK_W+1:0] blocked_now;
+  logic [    NOW_W-1:0] blocked_now;
+  logic [BLOCKED_W-1:0] backlog_left;
+  logic [   HIGH_W-1:0] high_left;
+  logic [   HIGH_W-1:0] high_carried;
+  logic [      NOW_W:0] low_sum;
 
   always_comb begin
     blocked_now = '0;
     for (int lane = 0; lane < BANKS; lane++) begin
-      blocked_now = blocked_now + (BANK_W + 2)'(lane_blocked[lane][0]) + (BANK_W + 2)'(lane_blocked[lane][1]);
+      blocked_now = blocked_now + NOW_W'(lane_blocked[lane][0]) + NOW_W'(lane_blocked[lane][1]);
     end
   end
+
+  // Add the new sides to the low bits alone. They come late in the cycle, so the high bits are formed beforehand
+  // with and without the carry, and the carry picks one.
+  assign backlog_left = blocked_backlog - BLOCKED_W'(blocked_backlog != '0);
+  assign high_left    = backlog_left[BLOCKED_W-1:NOW_W];
+  assign high_carried = high_left + 1'b1;
+  assign low_sum      = {1'b0, backlog_left[NOW_W-1:0]} + (NOW_W + 1)'(blocked_now);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blocked_backlog <= '0;
     end else begin
-      blocked_backlog <= blocked_backlog + BLOCKED_W'(blocked_now) - BLOCKED_W'(blocked_backlog != '0);
+      blocked_backlog <= {low_sum[NOW_W] ? high_carried : high_left, low_sum[NOW_W-1:0]};
     end
   end
 
