@@ -63,10 +63,11 @@ module sng_resolver
   assign host.req_ready = init_done && (!host_ok || lane_advance[host_lane]);
   assign host_take = host.req_valid && host.req_ready;
 
+  // Enable the lane from its own advance rather than from the ready, to keep the lane select off the path from the
+  // host request to the lane's evaluation ready
   always_comb begin
-    host_en = '0;
-    if (host_take && host_ok) begin
-      host_en[host_lane] = 1'b1;
+    for (int lane = 0; lane < BANKS; lane++) begin
+      host_en[lane] = host.req_valid && init_done && host_ok && (host_lane == BANK_W'(lane)) && lane_advance[lane];
     end
   end
 
