@@ -184,14 +184,11 @@ module sng_resolver
 
   // Blocked sides can come from every lane at once, so count them out one a cycle
   localparam int unsigned NOW_W = BANK_W + 2;
-  localparam int unsigned HIGH_W = BLOCKED_W - NOW_W;
 
-  logic [BLOCKED_W-1:0] blocked_backlog;
   logic [    NOW_W-1:0] blocked_now;
-  logic [BLOCKED_W-1:0] backlog_left;
-  logic [   HIGH_W-1:0] high_left;
-  logic [   HIGH_W-1:0] high_carried;
-  logic [      NOW_W:0] low_sum;
+  logic [    NOW_W-1:0] blocked_new;
+  logic [BLOCKED_W-1:0] blocked_held;
+  logic [BLOCKED_W-1:0] blocked_backlog;
 
   always_comb begin
     blocked_now = '0;
@@ -200,18 +197,17 @@ module sng_resolver
     end
   end
 
-  // Add the new sides to the low bits alone. They come late in the cycle, so the high bits are formed beforehand
-  // with and without the carry, and the carry picks one.
-  assign backlog_left = blocked_backlog - BLOCKED_W'(blocked_backlog != '0);
-  assign high_left    = backlog_left[BLOCKED_W-1:NOW_W];
-  assign high_carried = high_left + 1'b1;
-  assign low_sum      = {1'b0, backlog_left[NOW_W-1:0]} + (NOW_W + 1)'(blocked_now);
+  // Register the new sides apart and add them in the next cycle, because they come late in the cycle. The backlog
+  // is the sum of both registers, so the event keeps its timing.
+  assign blocked_backlog = blocked_held + BLOCKED_W'(blocked_new);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      blocked_backlog <= '0;
+      blocked_new  <= '0;
+      blocked_held <= '0;
     end else begin
-      blocked_backlog <= {low_sum[NOW_W] ? high_carried : high_left, low_sum[NOW_W-1:0]};
+      blocked_new  <= blocked_now;
+      blocked_held <= blocked_backlog - BLOCKED_W'(blocked_backlog != '0);
     end
   end
 
