@@ -388,16 +388,29 @@ module sng_resolver_lane
   assign head_msg.price    = head.buy ? head.buy_price : head.sell_price;
 
   // Messages held per epoch until they leave the output stream
-  logic [EPOCHS-1:0][MSG_COUNT_W-1:0] held;
+  logic [ EPOCHS-1:0][MSG_COUNT_W-1:0] held;
+  logic [ EPOCHS-1:0][MSG_COUNT_W-1:0] held_q;
+  logic [EPOCH_W-1:0]                  pushed_epoch;
+  logic [        1:0]                  pushed_count;
+
+  // Register the pushes apart and add them in the next cycle, because the fire decision comes late. The count of
+  // an epoch is the sum of both registers, so it has the same value in every cycle.
+  always_comb begin
+    for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+      held[epoch] = held_q[epoch] + ((pushed_epoch == EPOCH_W'(epoch)) ? MSG_COUNT_W'(pushed_count) : '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held <= '0;
+      pushed_epoch <= '0;
+      pushed_count <= '0;
+      held_q       <= '0;
     end else begin
+      pushed_epoch <= push_entry.epoch;
+      pushed_count <= push ? 2'(push_entry.buy) + 2'(push_entry.sell) : '0;
       for (int epoch = 0; epoch < EPOCHS; epoch++) begin
-        held[epoch] <= held[epoch]
-                     + ((push && (push_entry.epoch == EPOCH_W'(epoch)))
-                        ? MSG_COUNT_W'(2'(push_entry.buy) + 2'(push_entry.sell)) : '0)
+        held_q[epoch] <= held[epoch]
                      - MSG_COUNT_W'(sent && (sent_epoch == EPOCH_W'(epoch)));
       end
     end
