@@ -45,6 +45,7 @@ module sng_resolver
   logic                     host_ok;
   logic        [BANK_W-1:0] host_lane;
   logic        [ BANKS-1:0] lane_advance;
+  logic        [ BANKS-1:0] host_request;
   logic        [ BANKS-1:0] host_en;
   logic                     host_take;
   logic                     rsp_pending;
@@ -67,7 +68,8 @@ module sng_resolver
   // host request to the lane's evaluation ready
   always_comb begin
     for (int lane = 0; lane < BANKS; lane++) begin
-      host_en[lane] = host.req_valid && init_done && host_ok && (host_lane == BANK_W'(lane)) && lane_advance[lane];
+      host_request[lane] = host.req_valid && init_done && host_ok && (host_lane == BANK_W'(lane));
+      host_en[lane]      = host_request[lane] && lane_advance[lane];
     end
   end
 
@@ -132,6 +134,7 @@ module sng_resolver
         .eval_ready    (lane_eval_ready),
         .sweeping      (!init_done),
         .sweep_row     (sweep_row),
+        .host_request  (host_request[lane]),
         .host_en       (host_en[lane]),
         .host_write    (host_req.op == HOST_WRITE),
         .host_row      (basket_row(host_req.addr[BASKET_W-1:0])),

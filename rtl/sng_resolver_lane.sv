@@ -19,6 +19,7 @@ module sng_resolver_lane
     // Configuration memory access
     input  logic                    sweeping,
     input  logic        [ROW_W-1:0] sweep_row,
+    input  logic                    host_request,
     input  logic                    host_en,
     input  logic                    host_write,
     input  logic        [ROW_W-1:0] host_row,
@@ -52,8 +53,12 @@ module sng_resolver_lane
   logic s2_valid;
   logic s3_valid;
 
-  assign advance    = !(s3_valid && full);
-  assign eval_ready = !sweeping && advance && !host_en;
+  assign advance = !(s3_valid && full);
+
+  // Refuse an evaluation while the host asks for the port, whether or not the host gets it. The answer is the same,
+  // because the host gets the port whenever the lane moves, and the ready then needs no path through the host's
+  // grant, which waits for the advance.
+  assign eval_ready = !sweeping && advance && !host_request;
 
   // Configuration memory, shared with the host
   logic                    cfg_en;
