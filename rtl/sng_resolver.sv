@@ -64,8 +64,8 @@ module sng_resolver
   assign host.req_ready = init_done && (!host_ok || lane_advance[host_lane]);
   assign host_take = host.req_valid && host.req_ready;
 
-  // Enable the lane from its own advance rather than from the ready, to keep the lane select off the path from the
-  // host request to the lane's evaluation ready
+  // Pass each lane the host's request, and the port when that lane moves. Reading the lane's own advance rather than
+  // the ready keeps the lane select off the path.
   always_comb begin
     for (int lane = 0; lane < BANKS; lane++) begin
       host_request[lane] = host.req_valid && init_done && host_ok && (host_lane == BANK_W'(lane));
