@@ -17,8 +17,13 @@ Missed targets and checks not run
   the layout estimate (release 1.0: 25.6 ps). A run on RTL that differed only by an unused register field of the leg
   pipeline met it by 0.4 ps, on a path from the leg pipeline's first stage into the basis arithmetic of its second.
   Synthesis of the same RTL moves by several picoseconds from run to run, so the margin is thin. In the synthesis
-  step of ``make pnr`` the resolver met by 3.6 ps (from the slot state through its arming row select) and the leg
-  state by 0.6 ps. Their layouts met by 305.7 ps and 65.0 ps.
+  step of ``make pnr`` the leg state met by 0.6 ps, and its layout by 65.0 ps. The resolver met there by 3.6 ps, on
+  a path from the slot state through its arming row select into the count of blocked sides, and its layout by
+  305.7 ps. That path has since been shortened without a change at the ports. ``make synth-unit UNIT=sng_resolver``
+  then met by 111.6 ps, and by 500 ps for the unit timed as a whole. Its worst path is the trigger queue's valid
+  flag at the output of a lane, because the synthesis builds one lane for all eight places and gives that output
+  little of the cycle. Small edits of the resolver moved its worst path by more than 100 ps between runs. The
+  resolver has not been laid out again, and ``make synth`` has not been run on it since.
 - The fan-out engine is laid out at a core utilization of 45%, where every other unit takes 25%. At 25% its core is
   set by its 40 list tiles, and its layout missed setup by 345.1 ps on a path from ``host.req_valid`` through the list
   port grant, which memory protection made choose the patrol's write-back as well, to a tile's write data. A second
