@@ -398,8 +398,8 @@ module sng_resolver_lane
   logic [EPOCH_W-1:0]                  pushed_epoch;
   logic [        1:0]                  pushed_count;
 
-  // Register the pushes apart and add them in the next cycle, because the fire decision comes late. The count of
-  // an epoch is the sum of both registers, so it has the same value in every cycle.
+  // Register the pushes apart and add them in the next cycle, because the fire decision comes late. Each epoch's
+  // count is the sum of both registers, so it matches a single counter in every cycle.
   always_comb begin
     for (int epoch = 0; epoch < EPOCHS; epoch++) begin
       held[epoch] = held_q[epoch] + ((pushed_epoch == EPOCH_W'(epoch)) ? MSG_COUNT_W'(pushed_count) : '0);
