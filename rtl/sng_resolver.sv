@@ -45,6 +45,7 @@ module sng_resolver
   logic                     host_ok;
   logic        [BANK_W-1:0] host_lane;
   logic        [ BANKS-1:0] lane_advance;
+  logic        [ BANKS-1:0] host_request;
   logic        [ BANKS-1:0] host_en;
   logic                     host_take;
   logic                     rsp_pending;
@@ -63,10 +64,12 @@ module sng_resolver
   assign host.req_ready = init_done && (!host_ok || lane_advance[host_lane]);
   assign host_take = host.req_valid && host.req_ready;
 
+  // Pass each lane the host's request, and the port when that lane moves. Reading the lane's own advance rather than
+  // the ready keeps the lane select off the path.
   always_comb begin
-    host_en = '0;
-    if (host_take && host_ok) begin
-      host_en[host_lane] = 1'b1;
+    for (int lane = 0; lane < BANKS; lane++) begin
+      host_request[lane] = host.req_valid && init_done && host_ok && (host_lane == BANK_W'(lane));
+      host_en[lane]      = host_request[lane] && lane_advance[lane];
     end
   end
 
@@ -131,6 +134,7 @@ module sng_resolver
         .eval_ready    (lane_eval_ready),
         .sweeping      (!init_done),
         .sweep_row     (sweep_row),
+        .host_request  (host_request[lane]),
         .host_en       (host_en[lane]),
         .host_write    (host_req.op == HOST_WRITE),
         .host_row      (basket_row(host_req.addr[BASKET_W-1:0])),
@@ -182,21 +186,31 @@ module sng_resolver
   assign trig_sent.data = sent_msg.tag;
 
   // Blocked sides can come from every lane at once, so count them out one a cycle
+  localparam int unsigned NOW_W = BANK_W + 2;
+
+  logic [    NOW_W-1:0] blocked_now;
+  logic [    NOW_W-1:0] blocked_new;
+  logic [BLOCKED_W-1:0] blocked_held;
   logic [BLOCKED_W-1:0] blocked_backlog;
-  logic [BANK_W+1:0] blocked_now;
 
   always_comb begin
     blocked_now = '0;
     for (int lane = 0; lane < BANKS; lane++) begin
-      blocked_now = blocked_now + (BANK_W + 2)'(lane_blocked[lane][0]) + (BANK_W + 2)'(lane_blocked[lane][1]);
+      blocked_now = blocked_now + NOW_W'(lane_blocked[lane][0]) + NOW_W'(lane_blocked[lane][1]);
     end
   end
 
+  // Register the new sides apart and add them in the next cycle, because they come late in the cycle. The backlog
+  // is the sum of both registers, so the event keeps its timing.
+  assign blocked_backlog = blocked_held + BLOCKED_W'(blocked_new);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      blocked_backlog <= '0;
+      blocked_new  <= '0;
+      blocked_held <= '0;
     end else begin
-      blocked_backlog <= blocked_backlog + BLOCKED_W'(blocked_now) - BLOCKED_W'(blocked_backlog != '0);
+      blocked_new  <= blocked_now;
+      blocked_held <= blocked_backlog - BLOCKED_W'(blocked_backlog != '0);
     end
   end
 
