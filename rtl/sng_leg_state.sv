@@ -202,6 +202,8 @@ module sng_leg_state
       .scan_index        (scan_index),
       .host_leg          (host_leg),
       .host_hit          (host_hit),
+      .stage_load        (issue_valid && !dirty),
+      .stage_next_leg    (issue.leg),
       .stage_leg         (s1.leg),
       .stage_hit         (stage_hit),
       .stage_pending     (stage_pending),

@@ -23,7 +23,9 @@ module sng_spec_buffer
     input  logic [LEG_W-1:0] host_leg,
     output logic             host_hit,
 
-    // Lookup in the read stage
+    // Lookup in the read stage, made a cycle ahead for the leg that the stage holds next
+    input  logic              stage_load,
+    input  logic [ LEG_W-1:0] stage_next_leg,
     input  logic [ LEG_W-1:0] stage_leg,
     output logic              stage_hit,
     output logic              stage_pending,
@@ -81,22 +83,51 @@ module sng_spec_buffer
   logic      [SPEC_ENTRIES-1:0][ SLOT_W-1:0] slot_q;
   logic      [SPEC_ENTRIES-1:0][EPOCH_W-1:0] epoch_q;
   logic      [SPEC_ENTRIES-1:0][  TAG_W-1:0] tag_q;
-  leg_word_t                                 word_q      [SPEC_ENTRIES];
+  leg_word_t                                 word_q            [SPEC_ENTRIES];
   logic      [SPEC_ENTRIES-1:0]              resolvable;
+  logic      [SPEC_ENTRIES-1:0]              valid_d;
+  logic      [SPEC_ENTRIES-1:0][  LEG_W-1:0] leg_d;
+  logic      [SPEC_ENTRIES-1:0]              match_next;
+  logic      [SPEC_ENTRIES-1:0]              match_stay;
+  logic      [SPEC_ENTRIES-1:0]              stage_match;
+  logic      [SPEC_ENTRIES-1:0]              stage_match_q;
+  logic      [      SPEC_W-1:0]              stage_match_index;
+  logic      [      SPEC_W-1:0]              stage_index_q;
+
+  // Keep the highest entry of a match vector, as a lookup loop does
+  function automatic logic [SPEC_ENTRIES-1:0] highest(input logic [SPEC_ENTRIES-1:0] match);
+    logic [SPEC_ENTRIES-1:0] one;
+    one = '0;
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      if (match[i]) begin
+        one    = '0;
+        one[i] = 1'b1;
+      end
+    end
+    return one;
+  endfunction
+
+  function automatic logic [SPEC_W-1:0] index_of(input logic [SPEC_ENTRIES-1:0] match);
+    logic [SPEC_W-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      if (match[i]) begin
+        index = SPEC_W'(i);
+      end
+    end
+    return index;
+  endfunction
 
   assign valid_mask = valid_q;
 
   // Look up legs
   always_comb begin
-    issue_hit   = 1'b0;
-    issue_open  = 1'b0;
-    issue_slot  = '0;
-    scan_hit    = 1'b0;
-    scan_index  = '0;
-    host_hit    = 1'b0;
-    stage_hit   = 1'b0;
-    stage_pending = 1'b0;
-    stage_index = '0;
+    issue_hit  = 1'b0;
+    issue_open = 1'b0;
+    issue_slot = '0;
+    scan_hit   = 1'b0;
+    scan_index = '0;
+    host_hit   = 1'b0;
     for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
       if (valid_q[i] && leg_q[i] == issue_leg) begin
         issue_hit  = 1'b1;
@@ -110,20 +141,52 @@ module sng_spec_buffer
       if (valid_q[i] && !pending_q[i] && leg_q[i] == host_leg) begin
         host_hit = 1'b1;
       end
-      if (valid_q[i] && leg_q[i] == stage_leg) begin
-        stage_hit = 1'b1;
-        stage_pending = pending_q[i];
-        stage_index = SPEC_W'(i);
-      end
     end
   end
 
+  // Match the read stage's leg against the entries as they will stand after this edge. The stage takes the
+  // issued leg or keeps its own, and the select comes last because the hold of the read stage is late.
+  always_comb begin
+    valid_d = valid_q;
+    leg_d   = leg_q;
+    if (free_valid) begin
+      valid_d[free_index] = 1'b0;
+    end
+    if (release_valid) begin
+      valid_d[release_index] = 1'b0;
+    end
+    if (write_valid && write_alloc) begin
+      valid_d[write_index] = 1'b1;
+      leg_d[write_index]   = write_leg;
+    end
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      match_next[i] = valid_d[i] && leg_d[i] == stage_next_leg;
+      match_stay[i] = valid_d[i] && leg_d[i] == stage_leg;
+    end
+    stage_match = stage_load ? highest(match_next) : highest(match_stay);
+    stage_match_index = stage_load ? index_of(match_next) : index_of(match_stay);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_match_q <= '0;
+      stage_index_q <= '0;
+    end else begin
+      stage_match_q <= stage_match;
+      stage_index_q <= stage_match_index;
+    end
+  end
+
+  assign stage_hit     = stage_match_q != '0;
+  assign stage_pending = |(stage_match_q & pending_q);
+  assign stage_index   = stage_index_q;
+
   // Read one entry
-  assign read_word   = word_q[read_index];
-  assign read_walked = walked_q[read_index];
-  assign stage_walked = walked_q[stage_walked_index];
-  assign read_slot   = slot_q[read_index];
-  assign read_tag    = tag_q[read_index];
+  assign read_word     = word_q[read_index];
+  assign read_walked   = walked_q[read_index];
+  assign stage_walked  = walked_q[stage_walked_index];
+  assign read_slot     = slot_q[read_index];
+  assign read_tag      = tag_q[read_index];
 
   // Pick the lowest entry whose slot has its verdict
   always_comb begin
@@ -175,15 +238,11 @@ module sng_spec_buffer
         pending_q[pending_index] <= 1'b1;
         revisit_q[pending_index] <= 1'b0;
       end
+      valid_q <= valid_d;
       if (free_valid) begin
-        valid_q[free_index]   <= 1'b0;
         revisit_q[free_index] <= 1'b0;
       end
-      if (release_valid) begin
-        valid_q[release_index] <= 1'b0;
-      end
       if (write_valid && write_alloc) begin
-        valid_q[write_index]     <= 1'b1;
         resolving_q[write_index] <= 1'b0;
         pending_q[write_index]   <= 1'b0;
         revisit_q[write_index]   <= 1'b0;
