@@ -21,8 +21,11 @@ module sng_leg_filter
     output logic                            drop,
     output leg_word_t                       next,
     output fresh_change_e                   change,
-    output logic signed   [    DELTA_W-1:0] d_bid,
-    output logic signed   [    DELTA_W-1:0] d_ask,
+    output logic signed   [    DELTA_W-1:0] bid_later,
+    output logic signed   [    DELTA_W-1:0] bid_earlier,
+    output logic signed   [    DELTA_W-1:0] ask_later,
+    output logic signed   [    DELTA_W-1:0] ask_earlier,
+    output logic                            record_walk,
     output logic                            went_stale
 );
 
@@ -40,22 +43,18 @@ module sng_leg_filter
   logic                      range_ask;
   logic                      priced;
   logic                      accept;
+  logic                      stamped;
   logic        [ TIME_W-1:0] age;
   logic                      aged;
   logic                      suspect;
   leg_word_t                 word;
-  logic signed [DELTA_W-1:0] bid_less_basis;
-  logic signed [DELTA_W-1:0] ask_less_basis;
-  logic signed [DELTA_W-1:0] d_bid_quote;
-  logic signed [DELTA_W-1:0] d_ask_quote;
-  logic signed [DELTA_W-1:0] d_bid_hold;
-  logic signed [DELTA_W-1:0] d_ask_hold;
-  logic signed [DELTA_W-1:0] d_bid_gone;
-  logic signed [DELTA_W-1:0] d_ask_gone;
-  logic signed [DELTA_W-1:0] d_bid_new;
-  logic signed [DELTA_W-1:0] d_ask_new;
-  logic signed [DELTA_W-1:0] d_bid_other;
-  logic signed [DELTA_W-1:0] d_ask_other;
+  logic signed [DELTA_W-1:0] quote_bid_earlier;
+  logic signed [DELTA_W-1:0] quote_ask_earlier;
+  logic                      quote_moved;
+  logic signed [DELTA_W-1:0] other_bid_later;
+  logic signed [DELTA_W-1:0] other_bid_earlier;
+  logic signed [DELTA_W-1:0] other_ask_later;
+  logic signed [DELTA_W-1:0] other_ask_earlier;
   logic                      unused;
 
   assign unused = ^{body, prior, leg_cfg};
@@ -73,14 +72,17 @@ module sng_leg_filter
     return high > 0 || low < 0;
   endfunction
 
-  function automatic logic signed [DELTA_W-1:0] delta(input logic [PRICE_W-1:0] later,
-                                                      input logic [PRICE_W-1:0] earlier);
-    return $signed({later[PRICE_W-1], later}) - $signed({earlier[PRICE_W-1], earlier});
+  function automatic logic signed [DELTA_W-1:0] widen(input logic [PRICE_W-1:0] price);
+    return $signed({price[PRICE_W-1], price});
   endfunction
 
-  // True when a 33-bit difference does not fit a signed 32-bit price
-  function automatic logic outside_range(input logic [DELTA_W-1:0] value);
-    return value[DELTA_W-1] != value[DELTA_W-2];
+  // True when a price less the basis does not fit a signed 32-bit price. That needs signs that differ,
+  // and then a compare of the other bits decides, which is quicker than the subtraction.
+  function automatic logic outside_range(input logic [PRICE_W-1:0] price,
+                                         input logic [PRICE_W-1:0] basis_price);
+    logic low_ge;
+    low_ge = price[PRICE_W-2:0] >= basis_price[PRICE_W-2:0];
+    return price[PRICE_W-1] != basis_price[PRICE_W-1] && low_ge != price[PRICE_W-1];
   endfunction
 
   // Decode the record
@@ -98,11 +100,9 @@ module sng_leg_filter
   assign band_bid    = outside_band(body.px0, base.ref_price, leg_cfg.band);
   assign band_ask    = priced && outside_band(body.px1, base.ref_price, leg_cfg.band);
 
-  // Form the effective prices beside the band compares, so that the range check adds no level after them
-  assign bid_less_basis = delta(body.px0, basis);
-  assign ask_less_basis = delta(body.px1, basis);
-  assign range_bid      = outside_range(bid_less_basis);
-  assign range_ask      = outside_range(ask_less_basis);
+  // Check the effective prices beside the band compares, so that the range check adds no level after them
+  assign range_bid   = outside_range(body.px0, basis);
+  assign range_ask   = outside_range(body.px1, basis);
 
   always_comb begin
     verdict = FILTER_ACCEPT;
@@ -131,10 +131,12 @@ module sng_leg_filter
     end
   end
 
+  // Decide a drop from the first checks alone, so that it does not wait for the band and range sums
   assign drop   = op == OP_RECORD &&
-      (verdict == FILTER_IGNORE || verdict == FILTER_CHANNEL || verdict == FILTER_KILLED ||
-       verdict == FILTER_SUSPECT);
-  assign accept = op == OP_RECORD && verdict == FILTER_ACCEPT;
+      (!(is_quote || is_trade || is_snapshot || is_halt || is_resume) || !channel_ok || killed ||
+       ((is_quote || is_trade) && stamp != base.gap_epoch));
+  assign accept = op == OP_RECORD && !drop && (is_halt || is_resume ||
+      (base.ref_valid && !zero && !crossed && !band_bid && !band_ask && !(priced && (range_bid || range_ask))));
 
   // Apply the record
   always_comb begin
@@ -166,9 +168,11 @@ module sng_leg_filter
     end
   end
 
-  // Age and suspect state of the result
-  assign age     = now - word.update_time;
-  assign aged    = leg_cfg.stale_limit != '0 && age > leg_cfg.stale_limit;
+  // Age and suspect state of the result. The age is formed from the base word beside the checks, because an
+  // accepted price or trade only restarts it at 0.
+  assign stamped = accept && (is_trade || priced);
+  assign age     = now - base.update_time;
+  assign aged    = !stamped && leg_cfg.stale_limit != '0 && age > leg_cfg.stale_limit;
   assign suspect = word.gap_epoch != channel_epoch;
 
   always_comb begin
@@ -181,46 +185,58 @@ module sng_leg_filter
   assign went_stale  = next.stale && !word.stale;
   assign change      = fresh_change(prior.counted_fresh, next.counted_fresh);
 
-  // Changes of the effective prices against the prior word. A leg without a price counts as 0, so its
-  // first price walks as the price less the basis.
-  assign d_bid_quote = prior.has_price ? delta(body.px0, prior.bid) : bid_less_basis;
-  assign d_ask_quote = prior.has_price ? delta(body.px1, prior.ask) : ask_less_basis;
-  assign d_bid_hold  = delta(base.bid, prior.bid);
-  assign d_ask_hold  = delta(base.ask, prior.ask);
-  assign d_bid_gone  = delta(basis, prior.bid);
-  assign d_ask_gone  = delta(basis, prior.ask);
-  assign d_bid_new   = delta(base.bid, basis);
-  assign d_ask_new   = delta(base.ask, basis);
+  // Changes of the effective prices against the prior word, as the two operands of each subtraction. The
+  // write stage subtracts them after its register, and a compare of the operands finds a change here. A
+  // leg without a price counts as 0, so its first price walks as the price less the basis.
+  assign quote_bid_earlier = prior.has_price ? widen(prior.bid) : widen(basis);
+  assign quote_ask_earlier = prior.has_price ? widen(prior.ask) : widen(basis);
+  assign quote_moved       = widen(body.px0) != quote_bid_earlier || widen(body.px1) != quote_ask_earlier;
 
-  // Select the change of an undo or a basis write after the subtractions, ahead of the accept, which only
-  // a record can raise. An undo of a leg's first price takes it back to 0.
+  // Select the change of an undo or a basis write ahead of the accept, which only a record can raise. An
+  // undo of a leg's first price takes it back to 0.
   always_comb begin
+    other_bid_later   = '0;
+    other_bid_earlier = '0;
+    other_ask_later   = '0;
+    other_ask_earlier = '0;
     if (rebase) begin
-      d_bid_other = rebase_delta;
-      d_ask_other = rebase_delta;
+      other_bid_later = rebase_delta;
+      other_ask_later = rebase_delta;
     end else if (base.has_price && prior.has_price) begin
-      d_bid_other = d_bid_hold;
-      d_ask_other = d_ask_hold;
+      other_bid_later   = widen(base.bid);
+      other_bid_earlier = widen(prior.bid);
+      other_ask_later   = widen(base.ask);
+      other_ask_earlier = widen(prior.ask);
     end else if (prior.has_price) begin
-      d_bid_other = d_bid_gone;
-      d_ask_other = d_ask_gone;
+      other_bid_later   = widen(basis);
+      other_bid_earlier = widen(prior.bid);
+      other_ask_later   = widen(basis);
+      other_ask_earlier = widen(prior.ask);
     end else if (base.has_price) begin
-      d_bid_other = d_bid_new;
-      d_ask_other = d_ask_new;
-    end else begin
-      d_bid_other = '0;
-      d_ask_other = '0;
+      other_bid_later   = widen(base.bid);
+      other_bid_earlier = widen(basis);
+      other_ask_later   = widen(base.ask);
+      other_ask_earlier = widen(basis);
     end
   end
 
   always_comb begin
     if (accept && priced) begin
-      d_bid = d_bid_quote;
-      d_ask = d_ask_quote;
+      bid_later   = widen(body.px0);
+      bid_earlier = quote_bid_earlier;
+      ask_later   = widen(body.px1);
+      ask_earlier = quote_ask_earlier;
     end else begin
-      d_bid = d_bid_other;
-      d_ask = d_ask_other;
+      bid_later   = other_bid_later;
+      bid_earlier = other_bid_earlier;
+      ask_later   = other_ask_later;
+      ask_earlier = other_ask_earlier;
     end
   end
+
+  // Report a change of either price or of the fresh state. The compares of the operands stand in for
+  // the subtractions.
+  assign record_walk = change != FRESH_SAME || (accept && priced ? quote_moved :
+      other_bid_later != other_bid_earlier || other_ask_later != other_ask_earlier);
 
 endmodule

@@ -67,8 +67,11 @@ module sng_leg_pipe
   logic                             drop;
   leg_word_t                        next;
   fresh_change_e                    change;
-  logic signed   [     DELTA_W-1:0] d_bid;
-  logic signed   [     DELTA_W-1:0] d_ask;
+  logic signed   [     DELTA_W-1:0] bid_later;
+  logic signed   [     DELTA_W-1:0] bid_earlier;
+  logic signed   [     DELTA_W-1:0] ask_later;
+  logic signed   [     DELTA_W-1:0] ask_earlier;
+  logic                             record_walk;
   logic                             went_stale;
   logic                             spec_effective;
   logic                             rec_hit;
@@ -399,8 +402,11 @@ module sng_leg_pipe
       .drop         (drop),
       .next         (next),
       .change       (change),
-      .d_bid        (d_bid),
-      .d_ask        (d_ask),
+      .bid_later    (bid_later),
+      .bid_earlier  (bid_earlier),
+      .ask_later    (ask_later),
+      .ask_earlier  (ask_earlier),
+      .record_walk  (record_walk),
       .went_stale   (went_stale)
   );
 
@@ -439,7 +445,7 @@ module sng_leg_pipe
       OP_RECORD: begin
         s1_entry_write = !drop && !ecc_drop && (rec_hit || spec_effective);
         s1_mem_write   = !drop && !ecc_drop && !s1_entry_write;
-        s1_walk        = !drop && !ecc_drop && (d_bid != '0 || d_ask != '0 || change != FRESH_SAME);
+        s1_walk        = !drop && !ecc_drop && record_walk;
         s1_kind        = WALK_TICK;
       end
       OP_SCAN: begin
@@ -565,8 +571,10 @@ module sng_leg_pipe
       s2_q.walk        <= s1_walk;
       s2_q.kind        <= s1_kind;
       s2_q.change      <= (s1_q.op == OP_HOST) ? FRESH_SAME : change;
-      s2_q.d_bid       <= d_bid;
-      s2_q.d_ask       <= d_ask;
+      s2_q.bid_later   <= bid_later;
+      s2_q.bid_earlier <= bid_earlier;
+      s2_q.ask_later   <= ask_later;
+      s2_q.ask_earlier <= ask_earlier;
       s2_q.list        <= leg_cfg.list;
       s2_q.order       <= s1_q.order;
       s2_q.entry_slot  <= entry_slot;

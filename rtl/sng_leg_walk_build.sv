@@ -64,8 +64,8 @@ module sng_leg_walk_build
   assign free_valid = write_valid && (write_stage.op == OP_COMMIT || write_stage.op == OP_UNDO) &&
       !pending_valid;
 
-  // Carry effective prices to the ETF entry, 0 for a leg without a price. The subtraction sits after the
-  // write stage register, away from the read stage compares.
+  // Carry effective prices to the ETF entry, 0 for a leg without a price. This subtraction and those of the
+  // price changes sit after the write stage register, away from the read stage compares.
   assign etf_bid = write_stage.next.has_price ? write_stage.next.bid - write_stage.basis : '0;
   assign etf_ask = write_stage.next.has_price ? write_stage.next.ask - write_stage.basis : '0;
 
@@ -78,8 +78,8 @@ module sng_leg_walk_build
     push_slot.walk.kind = write_stage.kind;
     push_slot.walk.leg = write_stage.leg;
     push_slot.walk.list = write_stage.list;
-    push_slot.walk.d_bid = write_stage.d_bid;
-    push_slot.walk.d_ask = write_stage.d_ask;
+    push_slot.walk.d_bid = write_stage.bid_later - write_stage.bid_earlier;
+    push_slot.walk.d_ask = write_stage.ask_later - write_stage.ask_earlier;
     push_slot.walk.etf_bid = etf_bid;
     push_slot.walk.etf_ask = etf_ask;
     push_slot.walk.fresh = write_stage.change;
