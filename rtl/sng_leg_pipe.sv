@@ -156,11 +156,7 @@ module sng_leg_pipe
   logic                             s1_row_write;
   logic          [      LEG_ROW_W-1:0] s1_row;
   logic                             view_priced;
-
-  // Last memory write, for the read that raced it
-  logic                             last_valid_q;
-  logic          [       LEG_W-1:0] last_leg_q;
-  leg_word_t                        last_word_q;
+  logic                             same_leg;
 
   assign unused      = ^{host_given, state_code_fixed, host_flip_mask};
   assign read_valid  = s1_valid_q;
@@ -272,10 +268,8 @@ module sng_leg_pipe
   assign dirty          = s1_valid_q && !hold_q && (state_dirty || cfg_dirty || basis_dirty);
   assign hold           = hold_q;
 
-  assign committed_fixed = forward_mem ? s2_q.next : (last_hit ? last_word_q : ram_fixed);
-
   // The configuration row is written in the write stage, after the read of the operation behind it
-  assign row_clash = s2_valid_q && s2_q.row_write && s2_q.leg == s1_q.leg;
+  assign row_clash = s2_valid_q && s2_q.row_write && same_leg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -310,14 +304,32 @@ module sng_leg_pipe
   assign basis_error = hold_q && held_basis_error_q;
   assign basis_bad   = hold_q && held_basis_bad_q;
 
-  // Pick the newest copy of the leg. The memory returns old data for a read that meets a write, so an
-  // operation that follows another on its leg takes the word from the write stage or the last write.
-  assign forward_mem   = s2_valid_q && s2_q.mem_write && s2_q.leg == s1_q.leg;
-  assign forward_entry = s2_valid_q && s2_q.entry_write && s2_q.leg == s1_q.leg;
-  assign last_hit      = last_valid_q && last_leg_q == s1_q.leg;
-  assign committed     = forward_mem ? s2_q.next : (last_hit ? last_word_q : ram_word);
-  assign rec_hit       = forward_entry || stage_hit;
-  assign rec_index     = forward_entry ? s2_q.entry : stage_index;
+  sng_leg_forward u_forward (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue_load     (issue_valid && !dirty),
+      .issue_leg      (issue.leg),
+      .read_valid     (s1_valid_q),
+      .read_stage     (s1_q),
+      .write_valid    (s2_valid_q),
+      .write_stage    (s2_q),
+      .stage_hit      (stage_hit),
+      .stage_index    (stage_index),
+      .entry_word     (entry_word),
+      .ram_word       (ram_word),
+      .ram_fixed      (ram_fixed),
+      .same_leg       (same_leg),
+      .forward_mem    (forward_mem),
+      .forward_entry  (forward_entry),
+      .last_hit       (last_hit),
+      .committed      (committed),
+      .committed_fixed(committed_fixed),
+      .rec_hit        (rec_hit),
+      .rec_index      (rec_index),
+      .base           (base),
+      .prior          (prior)
+  );
+
   assign read_index    = (s1_q.op == OP_COMMIT || s1_q.op == OP_UNDO) ? s1_q.entry : stage_index;
 
   assign host_given    = s1_q.host_data;
@@ -347,7 +359,7 @@ module sng_leg_pipe
       $signed({new_basis[LEG_BASIS_W-1], new_basis});
 
   // Take the basis that a write ahead has just stored, for a scrub read that read the row before it
-  assign basis_forward = s2_valid_q && s2_q.row_write && s2_q.basis_new && s2_q.leg == s1_q.leg;
+  assign basis_forward = s2_valid_q && s2_q.row_write && s2_q.basis_new && same_leg;
 
   always_comb begin
     basis_after = basis;
@@ -358,30 +370,6 @@ module sng_leg_pipe
     end else if (full_write) begin
       basis_after = '0;
     end
-  end
-
-  always_comb begin
-    base  = committed;
-    prior = committed;
-    case (s1_q.op)
-      OP_RECORD: begin
-        if (forward_entry) begin
-          base = s2_q.next;
-        end else if (stage_hit) begin
-          base = entry_word;
-        end
-        prior = base;
-      end
-      OP_COMMIT: begin
-        base  = entry_word;
-        prior = entry_word;
-      end
-      OP_UNDO: begin
-        prior = entry_word;
-      end
-      default: begin
-      end
-    endcase
   end
 
   sng_leg_filter u_filter (
@@ -606,22 +594,6 @@ module sng_leg_pipe
       s2_q.basis_new   <= basis_write || full_write;
       s2_q.row_write   <= s1_row_write;
       s2_q.row         <= s1_row;
-    end
-  end
-
-  // Remember the last memory write
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_valid_q <= 1'b0;
-    end else begin
-      last_valid_q <= s2_valid_q && s2_q.mem_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid_q && s2_q.mem_write) begin
-      last_leg_q  <= s2_q.leg;
-      last_word_q <= s2_q.next;
     end
   end
 

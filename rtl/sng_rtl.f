@@ -37,6 +37,7 @@ rtl/sng_leg_filter.sv
 rtl/sng_stale_scanner.sv
 rtl/sng_leg_walk_queue.sv
 rtl/sng_leg_issue.sv
+rtl/sng_leg_forward.sv
 rtl/sng_leg_pipe.sv
 rtl/sng_leg_walk_build.sv
 rtl/sng_leg_state.sv
