@@ -83,7 +83,17 @@ module sng_leg_state_chk
     input logic                                       push_first,
     input fresh_change_e                              push_fresh,
     input logic signed [     DELTA_W-1:0]             push_d_bid,
-    input logic signed [     DELTA_W-1:0]             push_d_ask
+    input logic signed [     DELTA_W-1:0]             push_d_ask,
+    input logic                                       read_valid,
+    input logic                                       stage_hit,
+    input logic                                       stage_pending,
+    input logic        [      SPEC_W-1:0]             stage_index,
+    input logic                                       write_stage_valid,
+    input logic        [       LEG_W-1:0]             write_leg,
+    input logic                                       same_leg,
+    input logic                                       last_valid,
+    input logic        [       LEG_W-1:0]             last_leg,
+    input logic                                       last_hit
 );
 
   localparam int unsigned READ_LATENCY_MAX = 5;
@@ -139,6 +149,11 @@ module sng_leg_state_chk
   logic                                 basis_port_closed;
   logic                                 basis_walk_plain;
   logic                                 entry_slot_live;
+  logic                                 lookup_hit;
+  logic                                 lookup_pending;
+  logic [        SPEC_W-1:0]            lookup_index;
+  logic                                 stage_lookup;
+  logic                                 stage_compares;
 
   // Follow the read handshake to the answer. An answer comes three cycles after the read is taken, and
   // one more for each time the read or the operation ahead of it waits for corrected words.
@@ -250,6 +265,27 @@ module sng_leg_state_chk
       end
     end
   end
+
+  // Look the read stage's leg up in the entries as they stand
+  always_comb begin
+    lookup_hit     = 1'b0;
+    lookup_pending = 1'b0;
+    lookup_index   = '0;
+    for (int unsigned i = 0; i < SPEC_ENTRIES; i++) begin
+      if (entry_valid[i] && entry_leg[i] == read_leg_stage) begin
+        lookup_hit     = 1'b1;
+        lookup_pending = entry_pending[i];
+        lookup_index   = SPEC_W'(i);
+      end
+    end
+  end
+
+  // The leg matches that were formed a cycle ahead agree with the stages they describe
+  assign stage_lookup = !read_valid || (stage_hit == lookup_hit &&
+      (!lookup_hit || (stage_index == lookup_index && stage_pending == lookup_pending)));
+  assign stage_compares = !read_valid ||
+      ((!write_stage_valid || same_leg == (write_leg == read_leg_stage)) &&
+       (!last_valid || last_hit == (last_leg == read_leg_stage)));
 
   // Find an entry, or a record about to take one, of the leg of an issued basis write
   always_comb begin
@@ -495,6 +531,12 @@ module sng_leg_state_chk
   end
 `endif
 
+  a_stage_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_lookup);
+
+  a_stage_compares :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_compares);
+
   // Slot release
   a_release_clear :
   assert property (@(posedge clk) disable iff (!rst_n) release_clear);
@@ -608,5 +650,15 @@ bind sng_leg_state sng_leg_state_chk u_sng_leg_state_chk (
     .push_first     (push_slot.walk.slot_first),
     .push_fresh     (push_slot.walk.fresh),
     .push_d_bid     (push_slot.walk.d_bid),
-    .push_d_ask     (push_slot.walk.d_ask)
+    .push_d_ask     (push_slot.walk.d_ask),
+    .read_valid     (s1_valid),
+    .stage_hit      (stage_hit),
+    .stage_pending  (stage_pending),
+    .stage_index    (stage_index),
+    .write_stage_valid(s2_valid),
+    .write_leg      (s2.leg),
+    .same_leg       (u_pipe.same_leg),
+    .last_valid     (u_pipe.u_forward.last_valid_q),
+    .last_leg       (u_pipe.u_forward.last_leg_q),
+    .last_hit       (u_pipe.last_hit)
 );
