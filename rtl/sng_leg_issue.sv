@@ -90,6 +90,7 @@ module sng_leg_issue
   logic                     host_is_basis;
   logic                     host_error;
   logic                     host_state_write;
+  logic                     host_cfg_write;
   logic                     host_basis_write;
   logic                     host_wait_conflict;
   logic                     host_leg_busy;
@@ -188,7 +189,11 @@ module sng_leg_issue
       host_cmd.addr >= HOST_ADDR_W'(LEGS);
   assign host_state_write = !host_error && host_is_state && host_cmd.op == HOST_WRITE;
   assign host_basis_write = !host_error && host_is_basis && host_cmd.op == HOST_WRITE;
-  assign host_wait_conflict = host_state_write && host_conflict;
+  assign host_cfg_write   = !host_error && host_is_cfg && host_cmd.op == HOST_WRITE;
+
+  // Hold a state or configuration write behind an operation of its leg. The row that a scanner visit writes
+  // back corrected is not forwarded, and the write stores the other word of the row as it reads it.
+  assign host_wait_conflict = (host_state_write || host_cfg_write) && host_conflict;
 
   // A basis write whose leg is buffered or in the pipeline is taken from the port and waits here, so that a
   // write the table window has timed out still runs. The port stays closed until its answer has been sent,

@@ -838,3 +838,106 @@ async def test_scanner_fix_overtaken(dut):
     assert basis_reports(env, start, 0) == [(basis_flip, 0, 0)]
     assert not reports_of(env, start, ECC_MEM_LEG_CONFIG, 1) and not basis_reports(env, start, 1)
     assert (await env.read_basis(basis_flip))["basis"] == env.model.basis[basis_flip]
+
+
+# Fields of the read stage as issue sees it (stage_op_t): valid, op, leg and touch above the order
+OP_SCAN = 1
+ORDER_BITS = 14
+
+
+def read_stage_op(value):
+    leg = value >> (ORDER_BITS + 1) & 0xFFF
+    op = value >> (ORDER_BITS + 13) & 0x7
+    return value >> (ORDER_BITS + 16) & 1, op, leg
+
+
+async def write_behind_scan(env, leg, write):
+    """Start a host write of the leg in the cycle after the scanner's visit of that leg has issued. Return the
+    write's answer and whether the visit was still in the read stage when the write was offered."""
+    dut = env.dut
+    issue, scanner = dut.u_leg.u_issue, dut.u_leg.u_scanner
+
+    # Wait for the cycle that issues the visit
+    for _ in range(60_000):
+        await FallingEdge(dut.clk)
+        if scanner.scan_leg.value.to_unsigned() == leg and issue.grant_scan.value == 1:
+            break
+    else:
+        raise Watchdog(f"scanner did not reach leg {leg}")
+
+    # Offer the write as the visit enters the read stage, and check it there
+    await RisingEdge(dut.clk)
+    task = cocotb.start_soon(write)
+    await FallingEdge(dut.clk)
+    valid, op, stage_leg = read_stage_op(dut.u_leg.read_op.value.to_unsigned())
+    behind = valid == 1 and op == OP_SCAN and stage_leg == leg
+    return await task, behind
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_write_behind_scanner_fix(dut):
+    """A basis write or a full leg state write that follows the scanner's visit of its leg in the pipeline keeps
+    the configuration word that the visit wrote back corrected, and a configuration write keeps the corrected
+    basis, so every word reads clean afterwards."""
+    env = SliceEnv(dut)
+    await env.start()
+    base = dut.u_leg.u_scanner.scan_leg.value.to_unsigned() + 40
+    basis_leg, state_leg, config_leg = base, base + 1, base + 2
+    legs = [basis_leg, state_leg, config_leg]
+    lists = Lists()
+    for leg in legs:
+        lists.add(leg, leg - base, 5)
+    await configure(env, legs, lists)
+    for leg in legs:
+        await env.write_basis(leg, 900 + leg)
+    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < base, "setup too slow for the scanner"
+
+    # Plant one flip in each leg ahead of the scanner, in the word that its write does not store
+    env.plant("config", basis_leg, 33)
+    env.plant("config", state_leg, 71)
+    env.plant("basis", config_leg, 12)
+    await env.cycles(1)
+
+    dut._log.info("basis write of leg %d right behind the scanner's visit", basis_leg)
+    rsp, behind = await write_behind_scan(env, basis_leg, env.write_basis(basis_leg, -6_543))
+    assert rsp["error"] == 0 and rsp["ecc_error"] == 0, f"basis write {rsp}"
+    assert behind, "the basis write was not offered while the visit was in the read stage"
+
+    dut._log.info("full leg state write of leg %d right behind the scanner's visit", state_leg)
+    full = LEG_WORD.pack(ref=REF, ref_valid=1, last=REF + 3)
+    rsp, behind = await write_behind_scan(
+        env, state_leg, env.host("leg", HOST_WRITE, TBL_LEG_STATE, state_leg, full | HOST_WRITE_ALL))
+    assert rsp["error"] == 0 and rsp["ecc_error"] == 0, f"full leg state write {rsp}"
+    assert behind, "the full leg state write was not offered while the visit was in the read stage"
+    env.model.basis[state_leg] = 0
+
+    dut._log.info("configuration write of leg %d right behind the scanner's visit", config_leg)
+    replaced = replace(env.model.config(config_leg), band=BAND + 3)
+    env.model.cfg[config_leg] = replaced
+    rsp, behind = await write_behind_scan(
+        env, config_leg, env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, config_leg, replaced.word()))
+    assert rsp["error"] == 0 and rsp["ecc_error"] == 0, f"configuration write {rsp}"
+    assert behind, "the configuration write was not offered while the visit was in the read stage"
+    await env.settle()
+
+    dut._log.info("every word stays repaired")
+    for leg in legs:
+        data, status = ecc.decode(env.config_code(leg) & ((1 << CONFIG_CODE_W) - 1), CONFIG_BITS)
+        assert status == ecc.CLEAN, f"the configuration word of leg {leg} lost its repair"
+        assert data == env.model.config(leg).word(), f"configuration of leg {leg} changed"
+    assert env.basis_code(basis_leg) == ecc.encode(-6_543 & 0xFFFFFFFF, BASIS_BITS), "basis write lost"
+    assert env.basis_code(state_leg) == 0, "the full write left the basis"
+    assert env.state_code(state_leg) == ecc.encode(full, STATE_BITS), "full leg state write lost"
+    assert env.basis_code(config_leg) == ecc.encode((900 + config_leg) & 0xFFFFFFFF, BASIS_BITS), \
+        f"the basis word of leg {config_leg} lost its repair"
+
+    # Only the scanner's reads found the flips
+    start = len(env.reports)
+    for leg in legs:
+        rsp = await env.host("leg", HOST_READ, TBL_LEG_CONFIG, leg)
+        assert rsp["rdata"] == env.model.config(leg).word() and rsp["ecc_error"] == 0
+        rsp = await env.read_basis(leg)
+        assert rsp["basis"] == env.model.basis[leg] and rsp["ecc_error"] == 0
+    await env.cycles(4)
+    assert not reports_of(env, start, ECC_MEM_LEG_CONFIG, 0), "a configuration word still holds its flip"
+    assert not basis_reports(env, start, 0), "a basis word still holds its flip"
