@@ -304,6 +304,7 @@ module sng_leg_pipe
   assign basis_error = hold_q && held_basis_error_q;
   assign basis_bad   = hold_q && held_basis_bad_q;
 
+  // Pick the newest copy of the leg
   sng_leg_forward u_forward (
       .clk            (clk),
       .rst_n          (rst_n),
