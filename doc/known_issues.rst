@@ -13,12 +13,17 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- ``make synth`` on the final RTL with memory protection and futures legs meets 3,125 ps with 8.6 ps to spare by
-  the layout estimate (release 1.0: 25.6 ps). A run on RTL that differed only by an unused register field of the leg
-  pipeline met it by 0.4 ps, on a path from the leg pipeline's first stage into the basis arithmetic of its second.
-  Synthesis of the same RTL moves by several picoseconds from run to run, so the margin is thin. In the synthesis
-  step of ``make pnr`` the resolver met by 3.6 ps (from the slot state through its arming row select) and the leg
-  state by 0.6 ps. Their layouts met by 305.7 ps and 65.0 ps.
+- ``make synth`` on the RTL with memory protection and futures legs met 3,125 ps with 8.6 ps to spare by the layout
+  estimate (release 1.0: 25.6 ps), and a run on nearly the same RTL met it by 0.4 ps, both on a path from the leg
+  pipeline's read stage into the basis arithmetic of its write stage. The leg pipeline has been restructured since,
+  and ``make synth`` has not been run on it. Synthesized alone (``make synth-unit UNIT=sng_leg_state``), the leg
+  state's worst register path went from 0.6 ps to 81.7 ps (from the read stage's hold to the walk flag of the write
+  stage, and 84.6 ps to its memory write flag), short of the 100 ps aimed at. The unit's worst path is a port path of
+  23.9 ps, from the slot state through the issue arbitration to ``rec_in_ready`` (9.3 ps before). Synthesis built
+  every sum and compare of the read stage as a ripple carry chain, and joined a compare written in two halves back
+  into one chain, so a small change of the RTL moves these figures by tens of picoseconds. In the synthesis step of
+  ``make pnr`` the resolver met by 3.6 ps (from the slot state through its arming row select). The layouts of the
+  resolver and of the leg state before the change met by 305.7 ps and 65.0 ps.
 - The fan-out engine is laid out at a core utilization of 45%, where every other unit takes 25%. At 25% its core is
   set by its 40 list tiles, and its layout missed setup by 345.1 ps on a path from ``host.req_valid`` through the list
   port grant, which memory protection made choose the patrol's write-back as well, to a tile's write data. A second
@@ -165,8 +170,10 @@ Open design points
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
   and at most one closed frame waiting for its verdict behind the open one.
 - The leg state proof (``make -C formal leg_state``) is bounded at 16 cycles from reset and is not part of
-  ``make formal``. With the SECDED decoders its bounded check took 7 minutes on a loaded machine. Its cover run
-  does not finish within the 900 s limit of the proof file. Run with a 40-minute limit, it reached every cover point
+  ``make formal``. With the SECDED decoders its bounded check took 7 minutes on a loaded machine, and with the leg
+  matches that the speculation buffer and the forwarding make a cycle ahead it took 629 s of its 900 s limit (253 s
+  of CPU time) at a load of about 34 on 8 cores. Its cover run does not finish within the 900 s limit of the proof
+  file. Run with a 40-minute limit, it reached every cover point
   but ``c_undo_taken`` and ``c_marked_undo``, which are both hit in the slice bench. It runs one slice at 4 legs (a 4-cycle init sweep) with the full 16 speculation entries, two
   slots that the frame controller frees only when the slice holds no work, and scrub reads of the slice's own legs.
   Host writes may flip any bits of the words they store, so held reads and dropped records are part of the search.
@@ -179,8 +186,6 @@ Open design points
 - The SECDED checker (``sng_secded_chk``) is bound in the ``secded`` bench only. The simulator cannot bind below
   a bound checker, and the fan-out and scrubber checkers decode words with the decoder themselves. The decoder is
   proved at every width in ``make formal``.
-- Mutant row 40 (``sng_leg_issue``, the issue stall behind a scan or a resolve of the same leg) is waived, because
-  the leg pipeline forwards the word being written, and no test sees the changed issue cycle.
 - The leg pipeline model has one slice, one basket and one pass per run, so the pass number that a capture mark
   carries is not checked. Its run takes 281 s with four threads on a shared host, close to the five-minute limit.
 - A slot released during a swap pass restarts in the pass by timing. The scrubber drops the reads of the slot's
