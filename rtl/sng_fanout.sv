@@ -51,6 +51,13 @@ module sng_fanout
   logic        [ LIST_ROW_W-1:0]               row_q;
   logic        [ LIST_LEN_W-1:0]               rows_left_q;
   logic                                        odd_q;
+  logic                                        walking;
+  walk_t                                       cur_walk;
+  logic                                        cur_swap;
+  logic                                        cur_set;
+  logic        [ LIST_ROW_W-1:0]               cur_row;
+  logic        [ LIST_LEN_W-1:0]               cur_left;
+  logic                                        cur_odd;
   logic                                        walk_wants;
   logic                                        step;
   logic                                        list_done;
@@ -58,16 +65,30 @@ module sng_fanout
   logic                                        first_set;
   logic        [            1:0]               issue_q;
   logic        [            2:0]               flight_count;
+  logic        [            2:0]               room_count;
   logic        [            1:0][         3:0] port_queued;
   logic                                        credit_ok;
   logic                                        room_ok;
 
-  // Row read
+  // List port, chosen a cycle ahead of its access
   logic        [       SETS-1:0]               ram_en;
   logic        [       SETS-1:0]               ram_we;
   logic        [ LIST_ROW_W-1:0]               ram_addr;
   code_row_t                                   ram_wr_data;
+  logic        [       SETS-1:0]               ram_en_q;
+  logic        [       SETS-1:0]               ram_we_q;
+  logic        [ LIST_ROW_W-1:0]               ram_addr_q;
+  code_row_t                                   ram_wr_data_q;
   logic        [       SETS-1:0][ROW_BITS-1:0] ram_rd_data;
+  logic                                        op_set_q;
+
+  // Row read
+  logic                                        acc_valid_q;
+  walk_t                                       acc_walk_q;
+  logic                                        acc_set_q;
+  logic                                        acc_swap_q;
+  logic        [            1:0]               acc_entries_q;
+  logic        [ LIST_ROW_W-1:0]               acc_row_q;
   logic                                        read_valid_q;
   walk_t                                       read_walk_q;
   logic                                        read_set_q;
@@ -75,6 +96,10 @@ module sng_fanout
   logic        [            1:0]               read_entries_q;
   logic        [ LIST_ROW_W-1:0]               read_row_q;
   code_row_t                                   read_data;
+  logic        [            1:0][LIST_ENTRY_W-1:0] read_entry;
+  code_row_t                                   read_fixed;
+  logic        [            1:0]               read_corrected;
+  logic        [            1:0]               read_bad;
 
   // Registered row, and the row behind it while a corrected row is sent
   logic                                        row_valid_q;
@@ -92,6 +117,8 @@ module sng_fanout
   code_row_t                                   row_fixed;
   logic        [            1:0]               row_corrected;
   logic        [            1:0]               row_bad;
+  logic        [            1:0]               row_corrected_q;
+  logic        [            1:0]               row_bad_q;
   logic        [            1:0]               row_report;
   logic                                        row_error;
   logic                                        row_issue;
@@ -103,6 +130,8 @@ module sng_fanout
   logic        [            1:0]               wait_entries_q;
   logic        [ LIST_ROW_W-1:0]               wait_addr_q;
   code_row_t                                   wait_data_q;
+  logic        [            1:0]               wait_corrected_q;
+  logic        [            1:0]               wait_bad_q;
 
   // Host window
   host_req_t                                   host_req;
@@ -112,6 +141,8 @@ module sng_fanout
   logic                                        host_turn;
   logic                                        host_grant;
   logic                                        host_write;
+  logic                                        host_grant_q;
+  logic                                        host_write_q;
   logic        [   STARVE_W-1:0]               host_wait_q;
   code_row_t                                   host_code;
   code_row_t                                   host_code_q;
@@ -122,6 +153,7 @@ module sng_fanout
 
   // Host and patrol reads
   logic                                        side_read;
+  logic                                        side_op_q;
   logic                                        side_valid_q;
   logic                                        side_host_q;
   logic                                        side_set_q;
@@ -165,8 +197,8 @@ module sng_fanout
 
   assign init_done = init_q;
   assign host_req  = host.req;
-  assign unused    = ^{read_walk_q.leg, read_walk_q.list, row_walk_q.leg, row_walk_q.list, host_req.wdata, cfg,
-      row_data};
+  assign unused    = ^{read_walk_q.leg, read_walk_q.list, row_walk_q.leg, row_walk_q.list, acc_walk_q.leg,
+      acc_walk_q.list, host_req.wdata, cfg, row_data, row_corrected, row_bad, read_entry, read_fixed};
 
   // Write the all-zero code word to every row of both sets
   always_ff @(posedge clk) begin
@@ -211,16 +243,29 @@ module sng_fanout
     end
   end
 
+  // Decide each list port cycle one cycle ahead, so the tiles see registers only. An idle walker decides the first
+  // row of a new walk in the cycle it takes the walk, which keeps a walk's first read where it was.
+  assign walking  = active_q || (init_q && next_valid);
+  assign cur_walk = active_q ? walk_q : next_walk;
+  assign cur_swap = active_q ? swap_q : SHADOW_EN && wset.swap_active;
+  assign cur_set  = active_q ? set_q : first_set;
+  assign cur_row  = active_q ? row_q : next_walk.list[first_set].row;
+  assign cur_left = active_q ? rows_left_q : LIST_LEN_W'((12'(next_walk.list[first_set].count) + 12'd1) >> 1);
+  assign cur_odd  = active_q ? odd_q : next_walk.list[first_set].count[0];
+
   // Issue a row when both output queues can hold everything in flight, so the multipliers never stall
-  assign flight_count = 3'(read_valid_q) + 3'(row_valid_q) + 3'(wait_valid_q) + 3'(issue_q[0]) + 3'(issue_q[1]);
+  assign flight_count = 3'(acc_valid_q) + 3'(read_valid_q) + 3'(row_valid_q) + 3'(wait_valid_q) + 3'(issue_q[0]) +
+      3'(issue_q[1]);
   assign credit_ok = 32'(port_queued[0]) + 32'(flight_count) < PORT_DEPTH &&
       32'(port_queued[1]) + 32'(flight_count) < PORT_DEPTH;
 
-  // A row read now lands in the registered row or the row behind it. A row with an error holds the registered
-  // row for a second cycle, so a read is issued only while both have room after the row already in the RAM.
-  assign room_ok = 2'(read_valid_q) + 2'(row_valid_q) + 2'(wait_valid_q) <= 2'd2;
+  // A row decided now lands in the registered row or the row behind it two cycles after the rows ahead of it. A row
+  // with an error holds the registered row for a second cycle, so a row is decided only while at most two rows stay
+  // in flight after this cycle's issue.
+  assign room_count = 3'(acc_valid_q) + 3'(read_valid_q) + 3'(row_valid_q) + 3'(wait_valid_q) - 3'(row_issue);
+  assign room_ok = room_count <= 3'd2;
 
-  assign walk_wants = active_q && rows_left_q != '0 && credit_ok && room_ok;
+  assign walk_wants = walking && cur_left != '0 && credit_ok && room_ok;
 
   // Give the host one cycle after 15 cycles of waiting
   assign host_turn = host.req_valid && host_seen_q && init_q && !patrol_force &&
@@ -228,8 +273,8 @@ module sng_fanout
 
   assign step = walk_wants && !host_turn && !patrol_force;
   assign host_grant = host_turn;
-  assign list_done = active_q && (rows_left_q == '0 || (step && rows_left_q == LIST_LEN_W'(1)));
-  assign finish = list_done && !(swap_q && !set_q);
+  assign list_done = walking && (cur_left == '0 || (step && cur_left == LIST_LEN_W'(1)));
+  assign finish = list_done && !(cur_swap && !cur_set);
 
   // Walk the current set, or list 0 then list 1 during a swap
   assign first_set = SHADOW_EN && !wset.swap_active && wset.set_sel[0];
@@ -237,15 +282,14 @@ module sng_fanout
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-    end else if (take) begin
-      active_q <= 1'b1;
-    end else if (finish) begin
-      active_q <= 1'b0;
+    end else begin
+      active_q <= (active_q && !finish) || (take && (active_q || !finish));
     end
   end
 
+  // Load a walk behind a finishing one, move to list 1, or advance the walk decided now
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (take && active_q) begin
       walk_q      <= next_walk;
       swap_q      <= SHADOW_EN && wset.swap_active;
       set_q       <= first_set;
@@ -253,13 +297,19 @@ module sng_fanout
       rows_left_q <= LIST_LEN_W'((12'(next_walk.list[first_set].count) + 12'd1) >> 1);
       odd_q       <= next_walk.list[first_set].count[0];
     end else if (list_done && !finish) begin
+      walk_q      <= cur_walk;
+      swap_q      <= cur_swap;
       set_q       <= 1'b1;
-      row_q       <= walk_q.list[1].row;
-      rows_left_q <= LIST_LEN_W'((12'(walk_q.list[1].count) + 12'd1) >> 1);
-      odd_q       <= walk_q.list[1].count[0];
-    end else if (step) begin
-      row_q       <= row_q + 1'b1;
-      rows_left_q <= rows_left_q - 1'b1;
+      row_q       <= cur_walk.list[1].row;
+      rows_left_q <= LIST_LEN_W'((12'(cur_walk.list[1].count) + 12'd1) >> 1);
+      odd_q       <= cur_walk.list[1].count[0];
+    end else if (walking) begin
+      walk_q      <= cur_walk;
+      swap_q      <= cur_swap;
+      set_q       <= cur_set;
+      row_q       <= cur_row + LIST_ROW_W'(step);
+      rows_left_q <= cur_left - LIST_LEN_W'(step);
+      odd_q       <= cur_odd;
     end
   end
 
@@ -275,8 +325,8 @@ module sng_fanout
       host_wait_q <= '0;
       host_seen_q <= 1'b0;
     end else begin
-      host_seen_q <= host.req_valid && !host_grant;
-      if (host_grant || !host.req_valid) begin
+      host_seen_q <= host.req_valid && !host_grant && !host_grant_q;
+      if (host_grant || host_grant_q || !host.req_valid) begin
         host_wait_q <= '0;
       end else if (host_wait_q != '1) begin
         host_wait_q <= host_wait_q + 1'b1;
@@ -284,7 +334,8 @@ module sng_fanout
     end
   end
 
-  assign host.req_ready = host_grant;
+  // Take the command in the cycle of its access
+  assign host.req_ready = host_grant_q;
 
   // Encode a host row a cycle ahead of its write, flipping the bits that ECC_INJECT armed
   for (genvar entry = 0; entry < 2; entry++) begin : g_host_enc
@@ -302,9 +353,9 @@ module sng_fanout
     host_code_q <= host_code ^ host_flip;
   end
 
-  // Drive the list memories
+  // Choose the next cycle of the list port
   always_comb begin
-    ram_addr    = row_q;
+    ram_addr    = cur_row;
     ram_en      = '0;
     ram_we      = '0;
     ram_wr_data = host_code_q;
@@ -325,8 +376,31 @@ module sng_fanout
         ram_we[SETS>1?host_set : 1'b0] = host_req.op == HOST_WRITE;
       end
     end else if (step) begin
-      ram_en[SETS>1?set_q : 1'b0] = 1'b1;
+      ram_en[SETS>1?cur_set : 1'b0] = 1'b1;
     end
+  end
+
+  // Register the port and the owner of its access
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_en_q       <= '0;
+      ram_we_q       <= '0;
+      host_grant_q   <= 1'b0;
+      host_write_q   <= 1'b0;
+      side_op_q      <= 1'b0;
+    end else begin
+      ram_en_q       <= ram_en;
+      ram_we_q       <= ram_we;
+      host_grant_q   <= host_grant;
+      host_write_q   <= host_write;
+      side_op_q      <= side_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ram_addr_q    <= ram_addr;
+    ram_wr_data_q <= ram_wr_data;
+    op_set_q      <= SETS > 1 && (host_grant ? host_set : patrol_op_set_q);
   end
 
   for (genvar set = 0; set < SETS; set++) begin : g_set
@@ -335,10 +409,10 @@ module sng_fanout
         .WIDTH(ROW_BITS)
     ) u_list (
         .clk    (clk),
-        .en     (ram_en[set]),
-        .we     (ram_we[set]),
-        .addr   (ram_addr),
-        .wr_data(ram_wr_data),
+        .en     (ram_en_q[set]),
+        .we     (ram_we_q[set]),
+        .addr   (ram_addr_q),
+        .wr_data(ram_wr_data_q),
         .rd_data(ram_rd_data[set])
     );
   end
@@ -351,16 +425,16 @@ module sng_fanout
       side_valid_q <= 1'b0;
       side_check_q <= 1'b0;
     end else begin
-      side_valid_q <= side_read;
+      side_valid_q <= side_op_q;
       side_check_q <= side_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (side_read) begin
-      side_host_q <= host_grant;
-      side_set_q  <= SETS > 1 && (host_grant ? host_set : patrol_op_set_q);
-      side_row_q  <= ram_addr;
+    if (side_op_q) begin
+      side_host_q <= host_grant_q;
+      side_set_q  <= op_set_q;
+      side_row_q  <= ram_addr_q;
     end
     if (side_valid_q) begin
       side_check_host_q <= side_host_q;
@@ -388,7 +462,7 @@ module sng_fanout
       host_done_q    <= '0;
       host.rsp_valid <= 1'b0;
     end else begin
-      host_done_q    <= {host_done_q[0], host_grant};
+      host_done_q    <= {host_done_q[0], host_grant_q};
       host.rsp_valid <= host_done_q[1];
     end
   end
@@ -408,8 +482,9 @@ module sng_fanout
     end
   end
 
-  // Patrol: take a free cycle, or force one after PATROL_WAIT cycles of waiting
-  assign patrol_pending = patrol_read_q || patrol_write_q;
+  // Patrol: take a free cycle, or force one after PATROL_WAIT cycles of waiting. A write-back that a host write
+  // spoils in this cycle is no longer pending.
+  assign patrol_pending = patrol_read_q || (patrol_write_q && !patrol_hit);
   assign patrol_force = patrol_pending && patrol_wait_q == PATROL_WAIT_W'(PATROL_WAIT);
   assign patrol_grant = init_q && patrol_pending && (patrol_force || (!host_turn && !step));
   assign patrol_start = patrol_due_q && !patrol_read_q && !patrol_open_q;
@@ -417,8 +492,7 @@ module sng_fanout
   assign patrol_repair = patrol_checked && side_corrected != '0 && side_bad == '0;
 
   // A host write to the patrolled row spoils the write-back, whichever half it changed
-  assign patrol_hit = host_write && host_req.addr[LIST_ROW_W-1:0] == patrol_op_row_q &&
-      (SETS == 1 || host_set == patrol_op_set_q);
+  assign patrol_hit = host_write_q && ram_addr_q == patrol_op_row_q && (SETS == 1 || op_set_q == patrol_op_set_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -496,28 +570,50 @@ module sng_fanout
     end
   end
 
-  // Remember what each row read belongs to
+  // Remember what each row read belongs to, through its access and its read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      acc_valid_q  <= 1'b0;
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= step;
+      acc_valid_q  <= step;
+      read_valid_q <= acc_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step) begin
-      read_walk_q    <= walk_q;
-      read_set_q     <= set_q;
-      read_swap_q    <= swap_q;
-      read_entries_q <= {!(rows_left_q == LIST_LEN_W'(1) && odd_q), 1'b1};
-      read_row_q     <= row_q;
+      acc_walk_q    <= cur_walk;
+      acc_set_q     <= cur_set;
+      acc_swap_q    <= cur_swap;
+      acc_entries_q <= {!(cur_left == LIST_LEN_W'(1) && cur_odd), 1'b1};
+      acc_row_q     <= cur_row;
+    end
+    if (acc_valid_q) begin
+      read_walk_q    <= acc_walk_q;
+      read_set_q     <= acc_set_q;
+      read_swap_q    <= acc_swap_q;
+      read_entries_q <= acc_entries_q;
+      read_row_q     <= acc_row_q;
     end
   end
 
   assign read_data = ram_rd_data[SETS>1?read_set_q : 1'b0];
 
-  // Check the registered row from a copy of its own, so the multiplier inputs keep their load
+  // Check the row as it is read, so that the correction below starts from registers and has its cycle to itself
+  for (genvar entry = 0; entry < 2; entry++) begin : g_read_dec
+    sng_secded_dec #(
+        .DATA_W(LIST_ENTRY_W)
+    ) u_dec (
+        .code         (read_data[entry]),
+        .data         (read_entry[entry]),
+        .code_fixed   (read_fixed[entry]),
+        .corrected    (read_corrected[entry]),
+        .uncorrectable(read_bad[entry])
+    );
+  end
+
+  // Correct the registered row from a copy of its own, so the multiplier inputs keep their load
   for (genvar entry = 0; entry < 2; entry++) begin : g_row_dec
     sng_secded_dec #(
         .DATA_W(LIST_ENTRY_W)
@@ -534,7 +630,7 @@ module sng_fanout
 
   // Send the raw row when it is clean. Otherwise hold it one cycle and send the corrected row, in which an
   // uncorrectable entry makes no update.
-  assign row_report = {2{row_valid_q && !row_fixed_q}} & row_entries_q & (row_corrected | row_bad);
+  assign row_report = {2{row_valid_q && !row_fixed_q}} & row_entries_q & (row_corrected_q | row_bad_q);
   assign row_error  = row_report != '0;
   assign row_issue  = row_valid_q && !row_error;
 
@@ -558,31 +654,37 @@ module sng_fanout
     if (row_error) begin
       row_data_q  <= row_fixed;
       row_check_q <= row_fixed;
-      row_lost_q  <= row_bad;
+      row_lost_q  <= row_bad_q;
     end else if (wait_valid_q) begin
-      row_walk_q    <= wait_walk_q;
-      row_set_q     <= wait_set_q;
-      row_swap_q    <= wait_swap_q;
-      row_entries_q <= wait_entries_q;
-      row_addr_q    <= wait_addr_q;
-      row_data_q    <= wait_data_q;
-      row_check_q   <= wait_data_q;
+      row_walk_q      <= wait_walk_q;
+      row_set_q       <= wait_set_q;
+      row_swap_q      <= wait_swap_q;
+      row_entries_q   <= wait_entries_q;
+      row_addr_q      <= wait_addr_q;
+      row_data_q      <= wait_data_q;
+      row_check_q     <= wait_data_q;
+      row_corrected_q <= wait_corrected_q;
+      row_bad_q       <= wait_bad_q;
     end else if (read_valid_q) begin
-      row_walk_q    <= read_walk_q;
-      row_set_q     <= read_set_q;
-      row_swap_q    <= read_swap_q;
-      row_entries_q <= read_entries_q;
-      row_addr_q    <= read_row_q;
-      row_data_q    <= read_data;
-      row_check_q   <= read_data;
+      row_walk_q      <= read_walk_q;
+      row_set_q       <= read_set_q;
+      row_swap_q      <= read_swap_q;
+      row_entries_q   <= read_entries_q;
+      row_addr_q      <= read_row_q;
+      row_data_q      <= read_data;
+      row_check_q     <= read_data;
+      row_corrected_q <= read_corrected;
+      row_bad_q       <= read_bad;
     end
     if (read_valid_q && (row_error || wait_valid_q)) begin
-      wait_walk_q    <= read_walk_q;
-      wait_set_q     <= read_set_q;
-      wait_swap_q    <= read_swap_q;
-      wait_entries_q <= read_entries_q;
-      wait_addr_q    <= read_row_q;
-      wait_data_q    <= read_data;
+      wait_walk_q      <= read_walk_q;
+      wait_set_q       <= read_set_q;
+      wait_swap_q      <= read_swap_q;
+      wait_entries_q   <= read_entries_q;
+      wait_addr_q      <= read_row_q;
+      wait_data_q      <= read_data;
+      wait_corrected_q <= read_corrected;
+      wait_bad_q       <= read_bad;
     end
   end
 
@@ -626,6 +728,9 @@ module sng_fanout
     if (active_q) begin
       walk_busy[walk_q.order.epoch] = 1'b1;
     end
+    if (acc_valid_q) begin
+      walk_busy[acc_walk_q.order.epoch] = 1'b1;
+    end
     if (read_valid_q) begin
       walk_busy[read_walk_q.order.epoch] = 1'b1;
     end
@@ -642,7 +747,7 @@ module sng_fanout
     if (!rst_n) begin
       inhibit_q <= 1'b0;
     end else begin
-      inhibit_q <= (row_report & row_bad) != '0;
+      inhibit_q <= (row_report & row_bad_q) != '0;
     end
   end
 
@@ -663,7 +768,7 @@ module sng_fanout
           report_q[i] <= '{
               count_only: 1'b0,
               valid: 1'b1,
-              uncorrectable: row_bad[i],
+              uncorrectable: row_bad_q[i],
               mem: ECC_MEM_LIST,
               set: row_set_q,
               slice: '0,

@@ -124,9 +124,13 @@ module sng_fanout_harness
   assign inhibit_epoch       = drain.inhibit_epoch;
   assign report              = ecc.report;
 
-  assign patrol_grant        = u_fanout.patrol_grant;
-  assign patrol_write        = u_fanout.patrol_write_q;
-  assign patrol_force        = u_fanout.patrol_force;
+  // Show each patrol cycle when it reaches the list, a cycle after the port chose it
+  always_ff @(posedge clk) begin
+    patrol_grant <= u_fanout.patrol_grant;
+    patrol_write <= u_fanout.patrol_grant && u_fanout.patrol_write_q;
+    patrol_force <= u_fanout.patrol_force;
+  end
+
   assign patrol_row          = u_fanout.patrol_op_row_q;
   assign patrol_set          = u_fanout.patrol_op_set_q;
 

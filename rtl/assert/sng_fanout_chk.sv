@@ -138,6 +138,23 @@ module sng_fanout_chk
   a_inhibit_after_lost :
   assert property (@(posedge clk) disable iff (!rst_n) (row_report & row_bad) != '0 |=> inhibit_valid);
 
+  // Follow each patrol cycle to its access, a cycle after the list port chose it
+  logic patrol_grant_q;
+  logic patrol_back_q;
+  logic patrol_force_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      patrol_grant_q <= 1'b0;
+      patrol_back_q  <= 1'b0;
+      patrol_force_q <= 1'b0;
+    end else begin
+      patrol_grant_q <= patrol_grant;
+      patrol_back_q  <= patrol_grant && patrol_write;
+      patrol_force_q <= patrol_force;
+    end
+  end
+
   // A patrol write-back never follows another write to its row
   logic        track_valid_q;
   logic        track_set_q;
@@ -145,13 +162,13 @@ module sng_fanout_chk
   logic        track_written_q;
   logic        other_write;
 
-  assign other_write = (ram_en & ram_we) != '0 && !(patrol_grant && patrol_write);
+  assign other_write = (ram_en & ram_we) != '0 && !patrol_back_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       track_valid_q   <= 1'b0;
       track_written_q <= 1'b0;
-    end else if (init_done && patrol_grant && !patrol_write) begin
+    end else if (init_done && patrol_grant_q && !patrol_back_q) begin
       track_valid_q   <= 1'b1;
       track_set_q     <= ram_en[1];
       track_row_q     <= ram_addr;
@@ -163,12 +180,13 @@ module sng_fanout_chk
 
   a_writeback_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-    patrol_grant && patrol_write |-> track_valid_q && !track_written_q && ram_addr == track_row_q &&
+    patrol_back_q |-> track_valid_q && !track_written_q && ram_addr == track_row_q &&
       ram_en[track_set_q] && ram_we[track_set_q]);
 
   // A forced patrol cycle takes the port from everyone else
   a_force_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) patrol_force |-> patrol_grant && !host_req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patrol_force |-> patrol_grant ##1 patrol_grant_q && !host_req_ready);
 
   // A basis walk is committed and changes no freshness
   a_basis_walk :
@@ -200,16 +218,16 @@ bind sng_fanout sng_fanout_chk u_sng_fanout_chk (
     .active        (active_q),
     .queue_count   (queue_count_q),
     .port_queued   (port_queued),
-    .ram_en        (2'(ram_en)),
-    .ram_we        (2'(ram_we)),
-    .ram_addr      (ram_addr),
+    .ram_en        (2'(ram_en_q)),
+    .ram_we        (2'(ram_we_q)),
+    .ram_addr      (ram_addr_q),
     .patrol_grant  (patrol_grant),
     .patrol_write  (patrol_write_q),
     .patrol_force  (patrol_force),
     .row_valid     (row_valid_q),
     .row_fixed     (row_fixed_q),
     .row_error     (row_error),
-    .row_bad       (row_bad),
+    .row_bad       (row_bad_q),
     .row_report    (row_report),
     .row_lost      (row_lost_q),
     .row_data      (row_data_q),
