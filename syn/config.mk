@@ -28,12 +28,6 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Pack the fan-out engine tighter, because its 40 list tiles set the size of its core. At 25% the nets to the tiles
-# cross about 690 um through chains of repeaters, and it missed setup by 345 ps.
-ifeq ($(UNIT),sng_fanout)
-export CORE_UTILIZATION = 45
-endif
-
 # Let pins take every track, because the NAV publisher's 6,344 ports need more places than every second track
 # gives on the edge of its small core
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
