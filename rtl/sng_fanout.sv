@@ -142,7 +142,6 @@ module sng_fanout
   logic                                        host_grant;
   logic                                        host_write;
   logic                                        host_grant_q;
-  logic                                        host_write_q;
   logic        [   STARVE_W-1:0]               host_wait_q;
   code_row_t                                   host_code;
   code_row_t                                   host_code_q;
@@ -186,6 +185,7 @@ module sng_fanout
   logic                                        patrol_force;
   logic                                        patrol_grant;
   logic                                        patrol_hit;
+  logic                                        patrol_hit_q;
   logic                                        patrol_checked;
   logic                                        patrol_repair;
 
@@ -383,17 +383,18 @@ module sng_fanout
   // Register the port and the owner of its access
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ram_en_q       <= '0;
-      ram_we_q       <= '0;
-      host_grant_q   <= 1'b0;
-      host_write_q   <= 1'b0;
-      side_op_q      <= 1'b0;
+      ram_en_q     <= '0;
+      ram_we_q     <= '0;
+      host_grant_q <= 1'b0;
+      patrol_hit_q <= 1'b0;
+      side_op_q    <= 1'b0;
     end else begin
-      ram_en_q       <= ram_en;
-      ram_we_q       <= ram_we;
-      host_grant_q   <= host_grant;
-      host_write_q   <= host_write;
-      side_op_q      <= side_read;
+      ram_en_q     <= ram_en;
+      ram_we_q     <= ram_we;
+      host_grant_q <= host_grant;
+      patrol_hit_q <= host_write && host_req.addr[LIST_ROW_W-1:0] == patrol_op_row_q &&
+          (SETS == 1 || host_set == patrol_op_set_q);
+      side_op_q    <= side_read;
     end
   end
 
@@ -491,8 +492,9 @@ module sng_fanout
   assign patrol_checked = side_check_q && !side_check_host_q;
   assign patrol_repair = patrol_checked && side_corrected != '0 && side_bad == '0;
 
-  // A host write to the patrolled row spoils the write-back, whichever half it changed
-  assign patrol_hit = host_write_q && ram_addr_q == patrol_op_row_q && (SETS == 1 || op_set_q == patrol_op_set_q);
+  // A host write to the patrolled row spoils the write-back, whichever half it changed, in the cycle it reaches the
+  // list. The row is compared when the port is chosen, so that the tile address stays off this path.
+  assign patrol_hit = patrol_hit_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
