@@ -583,14 +583,13 @@ module sng_fanout
     end
   end
 
+  // Load the access stage in every cycle, because its valid qualifies it and the walk decision arrives late
   always_ff @(posedge clk) begin
-    if (step) begin
-      acc_walk_q    <= cur_walk;
-      acc_set_q     <= cur_set;
-      acc_swap_q    <= cur_swap;
-      acc_entries_q <= {!(cur_left == LIST_LEN_W'(1) && cur_odd), 1'b1};
-      acc_row_q     <= cur_row;
-    end
+    acc_walk_q    <= cur_walk;
+    acc_set_q     <= cur_set;
+    acc_swap_q    <= cur_swap;
+    acc_entries_q <= {!(cur_left == LIST_LEN_W'(1) && cur_odd), 1'b1};
+    acc_row_q     <= cur_row;
     if (acc_valid_q) begin
       read_walk_q    <= acc_walk_q;
       read_set_q     <= acc_set_q;
