@@ -44,6 +44,11 @@ ROW_BITS = 2 * CODE_BITS
 PATROL_WAIT = 64
 REPORTS = 4
 
+# Cycles from a walk's acceptance on an idle engine to the updates of its first row, and the cycles that a row
+# with an error in an entry the walk reads adds to its own updates and to every later row
+WALK_LATENCY = 5
+ROW_FIX_CYCLES = 1
+
 WALK = Layout(
     ("kind", 2), ("leg", 12), ("row1", 13), ("count1", 11), ("row0", 13), ("count0", 11),
     ("d_bid", 33, True), ("d_ask", 33, True), ("etf_bid", 32, True), ("etf_ask", 32, True),
@@ -205,3 +210,21 @@ def walk_result(walk, memory, set_sel=None, swap=False, active_set=0):
                 continue
             ports[position % 2].append(entry_update(walk, entry))
     return ports, reports
+
+
+def walk_row_cycles(walks, memory, active_set=0):
+    """Cycles per port, counted from the first walk's acceptance, at which the entries of walks queued back to back
+    on an idle engine leave, with both ports ready. One row leaves each cycle in list order, and a row whose read
+    entries hold an error leaves ROW_FIX_CYCLES later, pushing every later row back by as much."""
+    ports = ([], [])
+    cycle = WALK_LATENCY
+    for walk in walks:
+        first, count = walk[f"row{active_set}"], walk[f"count{active_set}"]
+        for row in range((count + 1) // 2):
+            used = memory.entries(active_set, first + row)[:min(2, count - 2 * row)]
+            if any(status != ecc.CLEAN for _, status in used):
+                cycle += ROW_FIX_CYCLES
+            for port in range(len(used)):
+                ports[port].append(cycle)
+            cycle += 1
+    return ports

@@ -43,6 +43,10 @@ module sng_fanout_harness
     output logic [LIST_ROW_W-1:0] patrol_row,
     output logic patrol_set,
 
+    // List port requests in the cycle the port is chosen
+    output logic walk_wants,
+    output logic patrol_back_pending,
+
     output logic init_done,
     output logic shadow_built
 );
@@ -133,6 +137,8 @@ module sng_fanout_harness
 
   assign patrol_row          = u_fanout.patrol_op_row_q;
   assign patrol_set          = u_fanout.patrol_op_set_q;
+  assign walk_wants          = u_fanout.walk_wants;
+  assign patrol_back_pending = u_fanout.patrol_write_q;
 
   sng_fanout #(
       .SHADOW_EN(SHADOW_EN)

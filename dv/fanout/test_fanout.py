@@ -11,10 +11,10 @@ import ecc
 from fanout_model import (
     CODE_BITS, ECC_MEM_LIST, ENTRY, FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP,
     HOST_WRITE, LIST_ROWS, PATROL_WAIT, REPORT, REPORTS, ROW_BITS, TBL_LIST0, TBL_LIST1, UPD, UPD_BASIS, WALK,
-    WALK_BASIS, WALK_STATUS, WALK_TICK, WALK_UNDO, ListMemory, Lists, host_row, make_walk, split_row, walk_result)
+    WALK_BASIS, WALK_LATENCY, WALK_STATUS, WALK_TICK, WALK_UNDO, ListMemory, Lists, host_row, make_walk, split_row,
+    walk_result, walk_row_cycles)
 
 SWEEP_CYCLES = 5120
-WALK_LATENCY = 5
 
 
 class Watchdog(Exception):
@@ -699,3 +699,123 @@ async def test_basis_walks_swap(dut):
     assert sets_seen == {0, 1}, f"updates reached baskets of sets {sets_seen} only"
     assert not env.inhibits, "a basis walk raised the inhibit"
     dut.swap_active.value = 0
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_row_timing(dut):
+    """Clean rows leave in fixed cycles after their walk, and a row with an error leaves one cycle later, corrected,
+    with every later row of the walk and of the walk behind it in list order."""
+    env = FanoutEnv(dut, seed=11)
+    await env.start()
+    rng = env.rng
+    lists = Lists()
+    for basket in range(63):
+        lists.add(5, **random_entry(rng, basket * 16))
+    for basket in range(9):
+        lists.add(6, **random_entry(rng, 3 * basket + 1))
+    pointers, _ = lists.layout()
+    row5, row6 = pointers[5][0], pointers[6][0]
+    last5 = row5 + pointers[5][1] // 2
+    # A data bit, a check bit, both entries, a parity bit, and entry 0 of the odd last row together with its
+    # entry 1, which the walk does not read
+    flips = {row5 + 4: (5,), row5 + 5: (CODE_BITS + 46,), row5 + 6: (12, CODE_BITS + 30), row5 + 20: (CODE_BITS - 1,),
+             last5: (7, CODE_BITS + 3)}
+    await env.load(lists, flips=flips)
+
+    async def run(walks, label):
+        env.clear()
+        for walk in walks:
+            env.send(walk)
+        await env.settle()
+        check_walks(env, walks)
+        start = env.accepted[0]["accepted_at"]
+        want = walk_row_cycles(walks, env.memory)
+        for port in range(2):
+            got = [update["cycle"] - start for update in env.updates[port]]
+            assert got == want[port], f"{label}: port {port} left at {got}, want {want[port]}"
+        dut._log.info("%s: %d updates left at the cycles of the model, the last %d cycles after the walk", label,
+                      len(want[0]) + len(want[1]), want[0][-1])
+
+    clean = random_walk(rng, 6, pointers)
+    clean["kind"] = WALK_TICK
+    await run([clean], "clean walk")
+
+    # A corrected entry in the walk behind as well
+    await env.write_row(0, row6 + 2, host_row(*lists.entries[6][4:6]), (CODE_BITS + 8,))
+    walks = [random_walk(rng, 5, pointers), random_walk(rng, 6, pointers)]
+    for walk in walks:
+        walk["kind"] = WALK_TICK
+    await run(walks, "walk with corrected rows and a walk behind it")
+    assert not env.inhibits, "a corrected entry raised the inhibit"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_port_contention(dut):
+    """A host write, a patrol write-back and a stream of walks want the list port in the same cycles. The walks
+    go on in order, the host is taken, and the write-back lands unless the host wrote its row."""
+    env = FanoutEnv(dut, seed=12)
+    await env.start()
+    rng = env.rng
+    lists = random_lists(rng, range(3), low=40, high=60)
+    pointers = await env.load(lists, first_row=40)
+    set_index = 0
+    contention = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.host_req_valid.value == 1 and dut.walk_wants.value == 1 and dut.patrol_back_pending.value == 1:
+                contention.append(env.cycle)
+
+    watcher = cocotb.start_soon(watch())
+    for attempt, (target, other) in enumerate(((3, 7), (5, 5))):
+        old = [random_entry(rng, 900 + attempt), random_entry(rng, 950 + attempt)]
+        await env.write_row(set_index, target, host_row(*old), (CODE_BITS + 17,))
+        new = [random_entry(rng, 1000 + attempt), random_entry(rng, 1010 + attempt)]
+        env.clear()
+        contention.clear()
+        load = cocotb.start_soon(keep_walking(env, rng, pointers))
+        dut.patrol_interval.value = 1
+        for _ in range(200_000):
+            await RisingEdge(dut.clk)
+            if (dut.patrol_grant.value == 1 and dut.patrol_write.value == 0 and dut.patrol_set.value == set_index
+                    and dut.patrol_row.value.to_unsigned() == target):
+                break
+        else:
+            raise Watchdog("patrol never read the row")
+        read_at = env.cycle
+        dut.patrol_interval.value = 0
+        rsp = await env.host(HOST_WRITE, TBL_LIST0 + set_index, other, host_row(*new))
+        env.memory.write(set_index, other, host_row(*new))
+        await env.cycles(2 * PATROL_WAIT)
+        load.cancel()
+        await env.settle()
+        walks = list(env.accepted)
+        written = [p for p in env.patrol if p["write"]]
+        dut._log.info("patrol read row %d at cycle %d, host write of row %d taken at %d, %d cycles of three-way "
+                      "contention, write-backs %s", target, read_at, other, rsp["taken"], len(contention),
+                      [(p["row"], p["cycle"], p["forced"]) for p in written])
+        assert contention, "the host, the write-back and the walks never wanted the port in the same cycle"
+        assert rsp["error"] == 0 and rsp["latency"] == 3
+        if other == target:
+            assert not written, "write-back after the host write"
+        else:
+            assert [(p["set"], p["row"]) for p in written] == [(set_index, target)], f"write-backs {written}"
+            assert written[0]["cycle"] > rsp["taken"], "the write-back passed the waiting host"
+            assert env.memory.repair(set_index, target)
+        for row, entries in ((other, new), (target, old if other != target else new)):
+            rsp = await env.host(HOST_READ, TBL_LIST0 + set_index, row)
+            assert rsp["ecc_error"] == 0 and split_row(rsp["rdata"]) == tuple(ENTRY.pack(**e) for e in entries), \
+                f"row {row} reads {rsp['rdata']:x}"
+        want_ports = ([], [])
+        for walk in walks:
+            ports, _ = walk_result(walk, env.memory)
+            want_ports[0].extend(ports[0])
+            want_ports[1].extend(ports[1])
+        for port in range(2):
+            assert [strip(u) for u in env.updates[port]] == want_ports[port], f"port {port} updates differ"
+        env.clear()
+        await env.host(HOST_READ, TBL_LIST0 + set_index, target)
+        await env.cycles(4)
+        assert not env.reports, "the row is not clean after the write-back or the host write"
+    watcher.cancel()
