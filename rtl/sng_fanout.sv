@@ -96,10 +96,6 @@ module sng_fanout
   logic        [            1:0]               read_entries_q;
   logic        [ LIST_ROW_W-1:0]               read_row_q;
   code_row_t                                   read_data;
-  logic        [            1:0][LIST_ENTRY_W-1:0] read_entry;
-  code_row_t                                   read_fixed;
-  logic        [            1:0]               read_corrected;
-  logic        [            1:0]               read_bad;
 
   // Registered row, and the row behind it while a corrected row is sent
   logic                                        row_valid_q;
@@ -117,8 +113,6 @@ module sng_fanout
   code_row_t                                   row_fixed;
   logic        [            1:0]               row_corrected;
   logic        [            1:0]               row_bad;
-  logic        [            1:0]               row_corrected_q;
-  logic        [            1:0]               row_bad_q;
   logic        [            1:0]               row_report;
   logic                                        row_error;
   logic                                        row_issue;
@@ -130,8 +124,6 @@ module sng_fanout
   logic        [            1:0]               wait_entries_q;
   logic        [ LIST_ROW_W-1:0]               wait_addr_q;
   code_row_t                                   wait_data_q;
-  logic        [            1:0]               wait_corrected_q;
-  logic        [            1:0]               wait_bad_q;
 
   // Host window
   host_req_t                                   host_req;
@@ -198,7 +190,7 @@ module sng_fanout
   assign init_done = init_q;
   assign host_req  = host.req;
   assign unused    = ^{read_walk_q.leg, read_walk_q.list, row_walk_q.leg, row_walk_q.list, acc_walk_q.leg,
-      acc_walk_q.list, host_req.wdata, cfg, row_data, row_corrected, row_bad, read_entry, read_fixed};
+      acc_walk_q.list, host_req.wdata, cfg, row_data};
 
   // Write the all-zero code word to every row of both sets
   always_ff @(posedge clk) begin
@@ -601,20 +593,7 @@ module sng_fanout
 
   assign read_data = ram_rd_data[SETS>1?read_set_q : 1'b0];
 
-  // Check the row as it is read, so that the correction below starts from registers and has its cycle to itself
-  for (genvar entry = 0; entry < 2; entry++) begin : g_read_dec
-    sng_secded_dec #(
-        .DATA_W(LIST_ENTRY_W)
-    ) u_dec (
-        .code         (read_data[entry]),
-        .data         (read_entry[entry]),
-        .code_fixed   (read_fixed[entry]),
-        .corrected    (read_corrected[entry]),
-        .uncorrectable(read_bad[entry])
-    );
-  end
-
-  // Correct the registered row from a copy of its own, so the multiplier inputs keep their load
+  // Check the registered row from a copy of its own, so the multiplier inputs keep their load
   for (genvar entry = 0; entry < 2; entry++) begin : g_row_dec
     sng_secded_dec #(
         .DATA_W(LIST_ENTRY_W)
@@ -631,7 +610,7 @@ module sng_fanout
 
   // Send the raw row when it is clean. Otherwise hold it one cycle and send the corrected row, in which an
   // uncorrectable entry makes no update.
-  assign row_report = {2{row_valid_q && !row_fixed_q}} & row_entries_q & (row_corrected_q | row_bad_q);
+  assign row_report = {2{row_valid_q && !row_fixed_q}} & row_entries_q & (row_corrected | row_bad);
   assign row_error  = row_report != '0;
   assign row_issue  = row_valid_q && !row_error;
 
@@ -655,37 +634,31 @@ module sng_fanout
     if (row_error) begin
       row_data_q  <= row_fixed;
       row_check_q <= row_fixed;
-      row_lost_q  <= row_bad_q;
+      row_lost_q  <= row_bad;
     end else if (wait_valid_q) begin
-      row_walk_q      <= wait_walk_q;
-      row_set_q       <= wait_set_q;
-      row_swap_q      <= wait_swap_q;
-      row_entries_q   <= wait_entries_q;
-      row_addr_q      <= wait_addr_q;
-      row_data_q      <= wait_data_q;
-      row_check_q     <= wait_data_q;
-      row_corrected_q <= wait_corrected_q;
-      row_bad_q       <= wait_bad_q;
+      row_walk_q    <= wait_walk_q;
+      row_set_q     <= wait_set_q;
+      row_swap_q    <= wait_swap_q;
+      row_entries_q <= wait_entries_q;
+      row_addr_q    <= wait_addr_q;
+      row_data_q    <= wait_data_q;
+      row_check_q   <= wait_data_q;
     end else if (read_valid_q) begin
-      row_walk_q      <= read_walk_q;
-      row_set_q       <= read_set_q;
-      row_swap_q      <= read_swap_q;
-      row_entries_q   <= read_entries_q;
-      row_addr_q      <= read_row_q;
-      row_data_q      <= read_data;
-      row_check_q     <= read_data;
-      row_corrected_q <= read_corrected;
-      row_bad_q       <= read_bad;
+      row_walk_q    <= read_walk_q;
+      row_set_q     <= read_set_q;
+      row_swap_q    <= read_swap_q;
+      row_entries_q <= read_entries_q;
+      row_addr_q    <= read_row_q;
+      row_data_q    <= read_data;
+      row_check_q   <= read_data;
     end
     if (read_valid_q && (row_error || wait_valid_q)) begin
-      wait_walk_q      <= read_walk_q;
-      wait_set_q       <= read_set_q;
-      wait_swap_q      <= read_swap_q;
-      wait_entries_q   <= read_entries_q;
-      wait_addr_q      <= read_row_q;
-      wait_data_q      <= read_data;
-      wait_corrected_q <= read_corrected;
-      wait_bad_q       <= read_bad;
+      wait_walk_q    <= read_walk_q;
+      wait_set_q     <= read_set_q;
+      wait_swap_q    <= read_swap_q;
+      wait_entries_q <= read_entries_q;
+      wait_addr_q    <= read_row_q;
+      wait_data_q    <= read_data;
     end
   end
 
@@ -748,7 +721,7 @@ module sng_fanout
     if (!rst_n) begin
       inhibit_q <= 1'b0;
     end else begin
-      inhibit_q <= (row_report & row_bad_q) != '0;
+      inhibit_q <= (row_report & row_bad) != '0;
     end
   end
 
@@ -769,7 +742,7 @@ module sng_fanout
           report_q[i] <= '{
               count_only: 1'b0,
               valid: 1'b1,
-              uncorrectable: row_bad_q[i],
+              uncorrectable: row_bad[i],
               mem: ECC_MEM_LIST,
               set: row_set_q,
               slice: '0,

@@ -227,7 +227,7 @@ bind sng_fanout sng_fanout_chk u_sng_fanout_chk (
     .row_valid     (row_valid_q),
     .row_fixed     (row_fixed_q),
     .row_error     (row_error),
-    .row_bad       (row_bad_q),
+    .row_bad       (row_bad),
     .row_report    (row_report),
     .row_lost      (row_lost_q),
     .row_data      (row_data_q),

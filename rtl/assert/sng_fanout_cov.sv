@@ -93,7 +93,7 @@ bind sng_fanout sng_fanout_cov u_sng_fanout_cov (
     .clk           (clk),
     .rst_n         (rst_n),
     .row_report    (row_report),
-    .row_bad       (row_bad_q),
+    .row_bad       (row_bad),
     .side_check    (side_check_q),
     .side_host     (side_check_host_q),
     .side_corrected(side_corrected),
