@@ -141,19 +141,20 @@ module sng_fanout_chk
   // Follow each patrol cycle to its access, a cycle after the list port chose it
   logic patrol_grant_q;
   logic patrol_back_q;
-  logic patrol_force_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       patrol_grant_q <= 1'b0;
       patrol_back_q  <= 1'b0;
-      patrol_force_q <= 1'b0;
     end else begin
       patrol_grant_q <= patrol_grant;
       patrol_back_q  <= patrol_grant && patrol_write;
-      patrol_force_q <= patrol_force;
     end
   end
+
+  // The list port serves one owner in each cycle
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(patrol_grant_q && host_req_ready));
 
   // A patrol write-back never follows another write to its row
   logic        track_valid_q;
