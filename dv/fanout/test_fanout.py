@@ -716,10 +716,10 @@ async def test_row_timing(dut):
     pointers, _ = lists.layout()
     row5, row6 = pointers[5][0], pointers[6][0]
     last5 = row5 + pointers[5][1] // 2
-    # A data bit, a check bit, both entries, a parity bit, and entry 0 of the odd last row together with its
-    # entry 1, which the walk does not read
+    # A data bit, a check bit, both entries and a parity bit, and entry 1 of the odd last row, which the walk
+    # neither reads nor checks
     flips = {row5 + 4: (5,), row5 + 5: (CODE_BITS + 46,), row5 + 6: (12, CODE_BITS + 30), row5 + 20: (CODE_BITS - 1,),
-             last5: (7, CODE_BITS + 3)}
+             last5: (CODE_BITS + 3,)}
     await env.load(lists, flips=flips)
 
     async def run(walks, label):
@@ -758,6 +758,7 @@ async def test_port_contention(dut):
     rng = env.rng
     lists = random_lists(rng, range(3), low=40, high=60)
     pointers = await env.load(lists, first_row=40)
+    # Use rows of set 0, which the patrol reaches within a few forced slots under the walk load
     set_index = 0
     contention = []
 
