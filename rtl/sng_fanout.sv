@@ -251,7 +251,7 @@ module sng_fanout
   assign credit_ok = 32'(port_queued[0]) + 32'(flight_count) < PORT_DEPTH &&
       32'(port_queued[1]) + 32'(flight_count) < PORT_DEPTH;
 
-  // A row decided now lands in the registered row or the row behind it two cycles after the rows ahead of it. A row
+  // A row decided now is read in the next cycle and then lands in the registered row or the row behind it. A row
   // with an error holds the registered row for a second cycle, so a row is decided only while at most two rows stay
   // in flight after this cycle's issue.
   assign room_count = 3'(acc_valid_q) + 3'(read_valid_q) + 3'(row_valid_q) + 3'(wait_valid_q) - 3'(row_issue);
