@@ -57,7 +57,15 @@ rtl/sng_resolver_lane.sv
 rtl/sng_trigger_merge.sv
 rtl/sng_resolver.sv
 rtl/sng_scrub_pkg.sv
+rtl/sng_scrub_read_if.sv
+rtl/sng_scrub_patrol_if.sv
+rtl/sng_scrub_swap_if.sv
+rtl/sng_scrub_dot_if.sv
 rtl/sng_scrub_dot.sv
+rtl/sng_scrub_tables.sv
+rtl/sng_scrub_patrol.sv
+rtl/sng_scrub_sequencer.sv
+rtl/sng_scrub_swap.sv
 rtl/sng_scrubber.sv
 rtl/sng_regs_pkg.sv
 rtl/sng_axil_slave.sv

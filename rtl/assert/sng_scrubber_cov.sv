@@ -85,14 +85,15 @@ bind sng_scrubber sng_scrubber_cov u_cov (
     .rst_n            (rst_n),
     .events           (events),
     .hold             (note.hold),
-    .list_valid       ({list_arrive[1].valid, list_arrive[0].valid}),
-    .list_reader      ({list_arrive[1].reader, list_arrive[0].reader}),
-    .list_corrected   (list_dec_corrected),
-    .list_bad         (list_dec_bad),
-    .basket_valid     ({basket_track_q[1].valid, basket_track_q[0].valid}),
-    .basket_reader    ({basket_track_q[1].reader, basket_track_q[0].reader}),
-    .basket_corrected (basket_dec_corrected),
-    .basket_bad       (basket_dec_bad),
-    .writeback_dropped((patrol_q == PATROL_WRITE) && patrol_dirty_q),
-    .rebuild_pass     (fix_answer && (fix_q.op == FIX_CHECK) && !swapping_q && fix_done[bank_sel].rebuild)
+    .list_valid       ({u_tables.list_arrive[1].valid, u_tables.list_arrive[0].valid}),
+    .list_reader      ({u_tables.list_arrive[1].reader, u_tables.list_arrive[0].reader}),
+    .list_corrected   (u_tables.list_dec_corrected),
+    .list_bad         (u_tables.list_dec_bad),
+    .basket_valid     ({u_tables.basket_track_q[1].valid, u_tables.basket_track_q[0].valid}),
+    .basket_reader    ({u_tables.basket_track_q[1].reader, u_tables.basket_track_q[0].reader}),
+    .basket_corrected (u_tables.basket_dec_corrected),
+    .basket_bad       (u_tables.basket_dec_bad),
+    .writeback_dropped(u_patrol.patrol_writing && u_patrol.patrol_dirty_q),
+    .rebuild_pass     (u_sequencer.fix_answer && (u_sequencer.fix_q.op == FIX_CHECK) && !u_swap.swapping_q &&
+                       u_sequencer.fix_done[u_sequencer.bank_sel].rebuild)
 );
