@@ -155,7 +155,7 @@ module sng_scrub_harness
   );
 
   // The rest state is the first of the scrubber's states
-  assign scrub_idle   = u_scrub.state_q == '0;
+  assign scrub_idle   = u_scrub.u_sequencer.state_q == '0;
   assign shadow_built = SHADOW_EN;
   assign set_sel      = wset.set_sel;
   assign swap_active  = wset.swap_active;

@@ -168,7 +168,7 @@ class Bench:
 
     # ECC: stored code words, planted errors and the reports of the readers
     def ram(self, memory, weight_set):
-        block = self.dut.u_scrub.g_set[weight_set]
+        block = self.dut.u_scrub.u_tables.g_set[weight_set]
         return block.u_list.mem if memory == MEM_LIST else block.u_basket.mem
 
     def peek(self, memory, weight_set, address):
@@ -1134,13 +1134,13 @@ async def test_reset_mid_scrub(dut):
 async def patrol_from(bench, basket_words, weight_set, address):
     """Stop the patrol and move it to a row, to keep a run over the rows under test short."""
     dut = bench.dut
-    scrub = dut.u_scrub
+    patrol = dut.u_scrub.u_patrol
     dut.patrol_interval.value = 0
-    await bench.wait_for(lambda: int(scrub.patrol_q.value) == 0, WATCHDOG, "patrol at rest")
+    await bench.wait_for(lambda: int(patrol.patrol_q.value) == 0, WATCHDOG, "patrol at rest")
     await FallingEdge(dut.clk)
-    scrub.patrol_basket_q.value = int(basket_words)
-    scrub.patrol_set_q.value = weight_set
-    scrub.patrol_addr_q.value = address
+    patrol.patrol_basket_q.value = int(basket_words)
+    patrol.patrol_set_q.value = weight_set
+    patrol.patrol_addr_q.value = address
     await RisingEdge(dut.clk)
 
 
@@ -1320,7 +1320,7 @@ async def test_patrol_writeback_dropped(dut):
     host's word is kept. The write-back of the next row, which the host did not write, goes ahead."""
     bench = await setup(dut, 34)
     await bench.bring_up()
-    scrub = dut.u_scrub
+    patrol = dut.u_scrub.u_patrol
     target, following = bench.place_of(0, 0), bench.place_of(0, 0, 1)
     kept = bench.peek(MEM_LIST, 0, following)
     bench.plant(MEM_LIST, 0, target, 3)
@@ -1328,7 +1328,7 @@ async def test_patrol_writeback_dropped(dut):
 
     await patrol_from(bench, 0, 0, target - 2)
     dut.patrol_interval.value = 1
-    await bench.wait_for(lambda: int(scrub.patrol_q.value) == 2 and int(scrub.patrol_addr_q.value) == target,
+    await bench.wait_for(lambda: int(patrol.patrol_q.value) == 2 and int(patrol.patrol_addr_q.value) == target,
                          WATCHDOG, "patrol read of the target row")
     new_word = Entry(3, 2559, -77, critical=True).word()
     rsp = await bench.host(HOST_WRITE, TBL_SCRUB_LIST0, target, new_word)
@@ -1529,7 +1529,7 @@ async def test_patrol_forced_during_pass(dut):
     async def count_forced():
         while True:
             await RisingEdge(dut.clk)
-            if int(dut.u_scrub.patrol_force.value):
+            if int(dut.u_scrub.u_patrol.patrol_force.value):
                 forced.append(bench.env.cycle)
 
     watcher = cocotb.start_soon(count_forced())
