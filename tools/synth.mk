@@ -72,10 +72,32 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
   if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
   else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
 
+# Equivalence of the netlist of one synthesis run with the reference of another run of the same unit, for example
+# the netlist of the RTL before a change against the reference of the RTL after it. EQ_NET_DIR and EQ_REF_DIR are
+# synthesis folders of make synth-unit, and the netlist's own stages guide the search. EQ_GOLDEN_X=free refuses the
+# latitude that an x of the reference would otherwise give.
+EQ_NET_DIR ?= $(SYNTH_DIR)/$(UNIT)
+EQ_REF_DIR ?= $(SYNTH_DIR)/$(UNIT)
+EQ_RUN_DIR ?= $(EQ_DIR)/$(UNIT)-runs
+EQ_GOLDEN_X ?=
+eq_runs = top=$(call unit_top,$(1)); work=$$(realpath -m $(4)); \
+  echo "eq: $(1), netlist of $(2) against the reference of $(3), log in $$work/eq.log"; \
+  rm -rf $$work && mkdir -p $$work/in && \
+  cp $(3)/ref/$$top.ref.v $$work/in/ref.v && cp $(3)/ref/$$top.ref.v.boxes $$work/in/ref.v.boxes && \
+  cp $(2)/$$top.v $$work/in/net.v && cp -r $(2)/stages $$work/in/stages && \
+  golden_x=free; if grep -qE '^(x|z|undriven|full_case|parallel_case) ' $(3)/ref/findings.txt; then golden_x=dont_care; fi; \
+  $(if $(EQ_GOLDEN_X),golden_x=$(EQ_GOLDEN_X);) \
+  printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$$top'" "verilog_design2_top: '$$top'" "liberty_files: [$(eq_libs)]" \
+    "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+    "threads: $(SYNTH_THREADS)" "budget_wall_s: $(EQ_WALL_S)" "report_json: 'report.json'" > $$work/job.yaml && \
+  if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
+  else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
+
 PNR_UNITS ?= sng_ingress_parser sng_ab_tracker sng_frame_ctl sng_symbol_lookup sng_leg_state sng_fanout sng_xbar \
   sng_accum_bank sng_resolver sng_scrubber sng_nav_pub sng_regs
 
-.PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
+.PHONY: synth synth-unit pnr pnr-unit eq-unit eq-runs gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
 
 synth:
 	@$(call synth_run,sng_top,$(SYNTH_TOP_LIST),$(SYNTH_DIR)/sng_top)
@@ -88,6 +110,9 @@ pnr-unit:
 
 eq-unit:
 	@$(call eq_unit,$(UNIT))
+
+eq-runs:
+	@$(call eq_runs,$(UNIT),$(EQ_NET_DIR),$(EQ_REF_DIR),$(EQ_RUN_DIR))
 
 # Lay out and prove every unit, and fail at the end if one failed. Each unit is a target of its own, so that
 # make -j2 pnr lays out two units at a time.
