@@ -41,7 +41,7 @@ module sng_scrubber
       .rst_n(rst_n)
   );
 
-  // Lists, basket words, their patrol and the host port
+  // Keep the lists and basket words, patrol them and answer the host
   sng_scrub_tables #(
       .SHADOW_EN(SHADOW_EN)
   ) u_tables (
@@ -64,7 +64,7 @@ module sng_scrubber
       .patrol   (patrol)
   );
 
-  // Passes and the weight swap
+  // Run the passes and the weight swap
   logic              pass_open;
   logic [PASS_W-1:0] pass;
 
