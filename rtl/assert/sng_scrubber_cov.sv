@@ -94,6 +94,6 @@ bind sng_scrubber sng_scrubber_cov u_cov (
     .basket_corrected (u_tables.basket_dec_corrected),
     .basket_bad       (u_tables.basket_dec_bad),
     .writeback_dropped(u_patrol.patrol_writing && u_patrol.patrol_dirty_q),
-    .rebuild_pass     (u_sequencer.fix_answer && (u_sequencer.fix_q.op == FIX_CHECK) && !u_swap.swapping_q &&
+    .rebuild_pass     (u_sequencer.fix_answer && (u_sequencer.fix_q.op == sng_pkg::FIX_CHECK) && !u_swap.swapping_q &&
                        u_sequencer.fix_done[u_sequencer.bank_sel].rebuild)
 );
