@@ -75,7 +75,10 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
 # Equivalence of the netlist of one synthesis run with the reference of another run of the same unit, for example
 # the netlist of the RTL before a change against the reference of the RTL after it. EQ_NET_DIR and EQ_REF_DIR are
 # synthesis folders of make synth-unit, and the netlist's own stages guide the search. EQ_GOLDEN_X=free refuses the
-# latitude that an x of the reference would otherwise give.
+# latitude that an x of the reference would otherwise give. Where the change moved logic into new child instances
+# of EQ_RENAME_SCOPE (u_scrubber), the netlist and its stages are first renamed after the netlist of EQ_REF_DIR, so
+# that the checker can pair the registers by name. The rename only moves names and never joins two nets.
+EQ_RENAME_SCOPE ?=
 EQ_NET_DIR ?= $(SYNTH_DIR)/$(UNIT)
 EQ_REF_DIR ?= $(SYNTH_DIR)/$(UNIT)
 EQ_RUN_DIR ?= $(EQ_DIR)/$(UNIT)-runs
@@ -112,7 +115,9 @@ eq-unit:
 	@$(call eq_unit,$(UNIT))
 
 eq-runs:
-	@$(call eq_runs,$(UNIT),$(EQ_NET_DIR),$(EQ_REF_DIR),$(EQ_RUN_DIR))
+	@$(if $(EQ_RENAME_SCOPE),python3 tools/eq_rename.py $(EQ_NET_DIR) $(EQ_REF_DIR) $(EQ_RUN_DIR)-renamed \
+	  --top $(call unit_top,$(UNIT)) --scope $(EQ_RENAME_SCOPE) || exit 1;) \
+	  $(call eq_runs,$(UNIT),$(if $(EQ_RENAME_SCOPE),$(EQ_RUN_DIR)-renamed,$(EQ_NET_DIR)),$(EQ_REF_DIR),$(EQ_RUN_DIR))
 
 # Lay out and prove every unit, and fail at the end if one failed. Each unit is a target of its own, so that
 # make -j2 pnr lays out two units at a time.
