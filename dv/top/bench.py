@@ -2,7 +2,7 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly, ReadWrite
 from pyuvm import uvm_test
 
 from env import TopEnv, Watchdog, LaneItem, LaneSequence, cycle_now, PERIOD_PS, backpressure
@@ -43,7 +43,14 @@ class TopTest(uvm_test):
         self.logger.info(f"[cycle {cycle_now()}] {text}")
 
     async def start_clock(self):
-        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
+        # Toggle the clock from the simulator interface rather than from a Python task, which took a fifth of
+        # the run time. Start it in the read-write phase, as the Python clock wrote its first edge, so that the
+        # first edge comes after the quiet inputs and rst_n have been written.
+        async def start():
+            await ReadWrite()
+            Clock(self.dut.clk, PERIOD_PS, unit="ps", impl="gpi").start()
+
+        cocotb.start_soon(start())
 
     async def reset(self, cycles=8):
         dut = self.dut
