@@ -1,5 +1,6 @@
 # Top-level verification environment
 
+import copy
 import itertools
 import logging
 import random
@@ -151,7 +152,47 @@ class LaneAgent(uvm_component):
         self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
 
 
+# Port handles
+port_buses = {}
+
+
+def port_bus(dut, kind, prefix):
+    """The handles of one port, looked up once per simulation.
+
+    The lookup searches every name of the top level for each signal, which took a quarter of a second per test.
+    Each bus model gets a copy of its own, because a stream sink's data handle is wrapped.
+    """
+    key = (kind, prefix)
+    if key not in port_buses:
+        port_buses[key] = kind.from_prefix(dut, prefix)
+    return copy.copy(port_buses[key])
+
+
 # Output streams
+class WordPerStep:
+    """A stream's data handle, read once per time step.
+
+    The bus model reads the whole data word again for every byte lane of a beat, 32 times for a NAV message. It
+    reads the word only right after a clock edge, so one read per time step gives it exactly the same bytes.
+    """
+
+    def __init__(self, handle):
+        self.handle = handle
+        self.step = None
+        self.word = None
+
+    def __len__(self):
+        return len(self.handle)
+
+    @property
+    def value(self):
+        step = get_sim_time("step")
+        if step != self.step:
+            self.word = int(self.handle.value)
+            self.step = step
+        return self.word
+
+
 class StreamMonitor(uvm_component):
     """Receives one output stream, optionally with backpressure, and publishes decoded beats."""
 
@@ -164,8 +205,9 @@ class StreamMonitor(uvm_component):
         self.last_cycle = None
 
     def attach(self, dut, pause=None):
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, self.prefix), dut.clk, dut.rst_n,
+        self.sink = AxiStreamSink(port_bus(dut, AxiStreamBus, self.prefix), dut.clk, dut.rst_n,
                                   reset_active_level=False)
+        self.sink.bus.tdata = WordPerStep(self.sink.bus.tdata)
         self.set_pause(pause)
 
     def set_pause(self, pause):
@@ -274,19 +316,19 @@ class TopEnv(uvm_env):
         self.attach(cocotb.top)
 
     def attach(self, dut):
+        # Quiet the bus models before they are built, so that each test does not log their settings again
+        warnings.filterwarnings("ignore", category=DeprecationWarning)
+        for name in [f"s{lane}_axis" for lane in range(LANES)] + ["m_trig", "m_nav", "s_axil"]:
+            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+
         for lane, agent in enumerate(self.lanes):
-            bus = AxiStreamBus.from_prefix(dut, f"s{lane}_axis")
+            bus = port_bus(dut, AxiStreamBus, f"s{lane}_axis")
             agent.driver.source = AxiStreamSource(bus, dut.clk, dut.rst_n, reset_active_level=False)
             agent.driver.lane = lane
         self.triggers.attach(dut)
         self.navs.attach(dut)
-        axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+        axil = AxiLiteMaster(port_bus(dut, AxiLiteBus, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
         self.host = Host(axil, dut)
-
-        # Keep the per-transfer logs of the bus models out of the run log
-        warnings.filterwarnings("ignore", category=DeprecationWarning)
-        for name in [f"s{lane}_axis" for lane in range(LANES)] + ["m_trig", "m_nav", "s_axil"]:
-            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
 
 
 def backpressure(ready_percent, seed):
