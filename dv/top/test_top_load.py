@@ -176,11 +176,13 @@ class ResetMidTrafficTest(TopTest, Steps):
         for name in ("awvalid", "wvalid", "arvalid", "bready", "rready"):
             getattr(dut, f"s_axil_{name}").value = 0
         waiting = set(range(4))
+        ready = [getattr(dut, f"s{lane}_axis_tready") for lane in range(4)]
+        valid = [getattr(dut, f"s{lane}_axis_tvalid") for lane in range(4)]
         for _ in range(20000):
             await RisingEdge(dut.clk)
             for lane in list(waiting):
-                if bit(getattr(dut, f"s{lane}_axis_tready")):
-                    getattr(dut, f"s{lane}_axis_tvalid").value = 0
+                if bit(ready[lane]):
+                    valid[lane].value = 0
                     waiting.discard(lane)
             if not waiting:
                 break
