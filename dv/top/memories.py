@@ -45,8 +45,16 @@ def _is_ram(handle):
         return False
 
 
+found_rams = {}
+
+
 def find_rams(top):
-    """Every RAM wrapper below top, with its hierarchical path, depth and width."""
+    """Every RAM wrapper below top, with its hierarchical path, depth and width.
+
+    The walk visits every handle of the design, so its result is kept for the later tests of the simulation.
+    """
+    if top._name in found_rams:
+        return list(found_rams[top._name])
     found = []
 
     def visit(handle, path, depth):
@@ -66,7 +74,8 @@ def find_rams(top):
             visit(child, name, depth + 1)
 
     visit(top, top._name, 0)
-    return found
+    found_rams[top._name] = found
+    return list(found)
 
 
 def find_word(rams, address, predicate):
