@@ -43,8 +43,8 @@ class TopTest(uvm_test):
         self.logger.info(f"[cycle {cycle_now()}] {text}")
 
     async def start_clock(self):
-        # Toggle the clock from the simulator interface rather than from a Python task, which took a fifth of
-        # the run time. Start it in the read-write phase, as the Python clock wrote its first edge, so that the
+        # Toggle the clock from the simulator interface rather than from a Python task, which took about half of
+        # the Python time. Start it in the read-write phase, as the Python clock wrote its first edge, so that the
         # first edge comes after the quiet inputs and rst_n have been written.
         async def start():
             await ReadWrite()
