@@ -145,16 +145,19 @@ def build_model(name, bench, folder):
 
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "build.log"
-    start = time.time()
+    seconds = []
     with log.open("w") as handle:
         for command in (verilate, compile_):
             handle.write(shlex.join(command) + "\n")
             handle.flush()
+            start = time.time()
             if subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
                               pass_fds=jobs.fds).returncode:
                 print(f"---- model {folder.name} for {name} failed, see {os.path.relpath(log, ROOT)}", flush=True)
                 return None
-    print(f"---- model {folder.name} for {name} built in {time.time() - start:.0f} s", flush=True)
+            seconds.append(time.time() - start)
+    print(f"---- model {folder.name} for {name} built in {sum(seconds):.0f} s (verilated in {seconds[0]:.0f} s, "
+          f"compiled in {seconds[1]:.0f} s)", flush=True)
     return folder / "obj" / bench["top"]
 
 
