@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import hashlib
 import json
 import os
@@ -30,11 +31,21 @@ COMPILE_ARGS = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
 
 
 def load_benches():
+    """Benches of every bench.toml. Keys above a file's first table apply to each bench of the file, and its
+    sources come ahead of a bench's own."""
     benches = {}
     for path in sorted(DV.glob("*/bench.toml")):
         with path.open("rb") as handle:
             spec = tomllib.load(handle)
+        shared = {key: value for key, value in spec.items() if not isinstance(value, dict)}
         for name, bench in spec.items():
+            if not isinstance(bench, dict):
+                continue
+            for key, value in shared.items():
+                if key == "sources":
+                    bench["sources"] = value + bench.get("sources", [])
+                else:
+                    bench.setdefault(key, value)
             bench["dir"] = path.parent
             benches[name] = bench
     return benches
@@ -51,16 +62,25 @@ def known_failures():
     return set(re.findall(r"``([\w.-]+::[\w.-]+)``", section.group(1)))
 
 
+def listed_files(item):
+    """The files of one source item: a file, a file list (.f) or a pattern, relative to the project."""
+    if item.endswith(".f"):
+        files = []
+        for line in (ROOT / item).read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line and not line.startswith(("-", "+")):
+                files += listed_files(line)
+        return files
+    if glob.has_magic(item):
+        return sorted(str(Path(path).relative_to(ROOT)) for path in glob.glob(str(ROOT / item)))
+    return [item]
+
+
 def expand_sources(bench):
     rtl_dir = os.environ.get("SNG_RTL_DIR")
     sources = []
     for item in bench.get("sources", []):
-        if item.endswith(".f"):
-            listed = [line.split("//")[0].strip() for line in (ROOT / item).read_text().splitlines()]
-            items = [line for line in listed if line and not line.startswith(("-", "+"))]
-        else:
-            items = [item]
-        for source in items:
+        for source in listed_files(item):
             if rtl_dir and source.startswith("rtl/"):
                 sources.append(str(Path(rtl_dir) / source[len("rtl/"):]))
             else:
