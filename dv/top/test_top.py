@@ -2,7 +2,6 @@
 
 import os
 import re
-import tomllib
 from pathlib import Path
 
 import cocotb
@@ -21,16 +20,19 @@ ROOT = Path(os.environ.get("SNG_ROOT", Path(__file__).resolve().parents[2]))
 
 @cocotb.test()
 async def source_list_current(dut):
-    """The bench lists every file of the RTL file list and every checker."""
-    with (ROOT / "dv" / "top" / "bench.toml").open("rb") as handle:
-        benches = tomllib.load(handle)
+    """Every top-level bench compiles every file of the RTL file list and every checker."""
+    from run import expand_sources, load_benches
+
     wanted = [line.strip() for line in (ROOT / "rtl" / "sng_rtl.f").read_text().splitlines()
               if line.strip() and not line.strip().startswith("//")]
     wanted += sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl" / "assert").glob("*.sv"))
-    for name, bench in benches.items():
-        missing = [path for path in wanted if path not in bench["sources"]]
-        stale = [path for path in bench["sources"] if path not in wanted and path.startswith("rtl/")]
-        dut._log.info(f"bench {name}: {len(bench['sources'])} sources, {len(missing)} missing, {len(stale)} stale")
+    for name, bench in load_benches().items():
+        if bench["dir"].name != "top":
+            continue
+        sources = [str(Path(path).relative_to(ROOT)) for path in expand_sources(bench)]
+        missing = [path for path in wanted if path not in sources]
+        stale = [path for path in sources if path not in wanted and path.startswith("rtl/")]
+        dut._log.info(f"bench {name}: {len(sources)} sources, {len(missing)} missing, {len(stale)} stale")
         assert not missing and not stale, f"bench {name}: missing {missing}, stale {stale}"
 
 
