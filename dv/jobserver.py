@@ -1,10 +1,13 @@
 # Make jobserver client
 
+import atexit
 import contextlib
 import os
 import re
 import select
+import shutil
 import stat
+import tempfile
 import threading
 
 
@@ -18,7 +21,8 @@ def is_pipe(fd):
 class Jobserver:
     """Job slots shared with the make that started the script, so that runners that make -j starts side by side
     keep to one job count. A job takes a token from make's jobserver and gives it back when it ends, and one job at
-    a time runs on the token that make holds for the script. Without a parallel make, every slot is free."""
+    a time runs on the token that make holds for the script. Started without a parallel make, the script serves
+    its own slots (see serve)."""
 
     def __init__(self):
         flags = os.environ.get("MAKEFLAGS", "")
@@ -39,6 +43,19 @@ class Jobserver:
     @property
     def active(self):
         return self.read is not None
+
+    def serve(self, count):
+        """Without a jobserver from make, start one of our own with count slots, so that the model compiles and
+        the runners started by this script draw from the same slots as its own jobs."""
+        if self.active:
+            return
+        folder = tempfile.mkdtemp(prefix="sng-jobs-")
+        atexit.register(shutil.rmtree, folder, ignore_errors=True)
+        self.fifo = os.path.join(folder, "fifo")
+        os.mkfifo(self.fifo)
+        self.read = self.write = os.open(self.fifo, os.O_RDWR | os.O_NONBLOCK)
+        os.write(self.write, b"+" * (max(count, 1) - 1))
+        os.environ["MAKEFLAGS"] = f"-j{max(count, 1)} --jobserver-auth=fifo:{self.fifo}"
 
     def take(self):
         while True:

@@ -2,13 +2,15 @@
 """Run cocotb benches on the project's simulator or on Verilator and check their results."""
 
 import argparse
-import concurrent.futures
 import glob
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -114,30 +116,24 @@ def cocotb_env(bench, build, seed):
     return env
 
 
-def run_native(name, bench, build, seed, clock):
-    command = os.environ.get("SNG_SIM_RUN")
-    if not command:
-        raise SystemExit("SNG_SIM_RUN is not set: run the benches through make")
-    args = shlex.split(command)
+def build_root():
+    return Path(os.environ.get("SNG_BUILD_DIR", ROOT / "build"))
+
+
+def run_native(bench, build, seed, clock):
+    args = shlex.split(os.environ["SNG_SIM_RUN"])
     args += expand_sources(bench)
     args += shlex.split(os.environ.get("SNG_SIM_TOP_OPT", "--top")) + [bench["top"]]
     for key, value in bench.get("parameters", {}).items():
         args.append(f"-G{key}={value}")
     for define in bench.get("defines", []):
         args.append(f"-D{define}")
-    env = cocotb_env(bench, build, seed)
     log = build / "sim.log"
-    with log.open("w") as handle, jobs.slot():
+    with log.open("w") as handle:
         clock["start"] = time.time()
-        proc = subprocess.run(
-            args, cwd=build, env=env, stdout=handle, stderr=subprocess.STDOUT,
-            timeout=bench.get("timeout_s", 600),
-        )
+        proc = subprocess.run(args, cwd=build, env=cocotb_env(bench, build, seed), stdout=handle,
+                              stderr=subprocess.STDOUT, timeout=bench.get("timeout_s", 600))
     return proc.returncode, log
-
-
-models = {}
-models_lock = threading.Lock()
 
 
 def model_folder(bench, models_dir):
@@ -160,8 +156,14 @@ def build_model(name, bench, folder):
     verilate += [f"-G{key}={value}" for key, value in bench.get("parameters", {}).items()]
     verilate += [f"-D{define}=1" for define in bench.get("defines", [])]
     verilate += [f"{share}/lib/verilator/verilator.cpp", *expand_sources(bench)]
-    # Compile on the jobserver's slots under make -j, or else on four jobs
-    compile_ = ["make", "-C", "obj", "-f", "Vtop.mk", *COMPILE_ARGS] + ([] if jobs.active else ["-j4"])
+
+    # Compile on the slot of the build and as many more as the jobserver gives. The compiler cache lets every model
+    # after the first take the Verilator runtime's objects from the cache.
+    compile_ = ["make", "-C", "obj", "-f", "Vtop.mk", *COMPILE_ARGS]
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        compile_.append("OBJCACHE=ccache")
+        env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "build.log"
@@ -171,7 +173,7 @@ def build_model(name, bench, folder):
             handle.write(shlex.join(command) + "\n")
             handle.flush()
             start = time.time()
-            if subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+            if subprocess.run(command, cwd=folder, env=env, stdout=handle, stderr=subprocess.STDOUT,
                               pass_fds=jobs.fds).returncode:
                 print(f"---- model {folder.name} for {name} failed, see {os.path.relpath(log, ROOT)}", flush=True)
                 return None
@@ -181,35 +183,17 @@ def build_model(name, bench, folder):
     return folder / "obj" / bench["top"]
 
 
-def run_verilator(name, bench, build, seed, clock):
-    folder = model_folder(bench, build.parent / "models")
-    with models_lock:
-        first = folder not in models
-        model = models.setdefault(folder, concurrent.futures.Future())
-
-    # Wait for a model that another bench builds without holding a job slot, and run the bench that builds a model
-    # on the slot of the build, so that its simulation starts without queueing again
-    if not first:
-        model.result()
-    with jobs.slot():
-        if first:
-            try:
-                model.set_result(build_model(name, bench, folder))
-            except BaseException as error:
-                model.set_exception(error)
-        binary = model.result()
-        if binary is None:
-            return 1, folder / "build.log"
-        args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-        if os.environ.get("SNG_COVERAGE"):
-            args.append(f"+verilator+coverage+file+{build / 'coverage.dat'}")
-        log = build / "sim.log"
-        with log.open("w") as handle:
-            handle.write(f"model {os.path.relpath(binary, ROOT)}\n")
-            handle.flush()
-            clock["start"] = time.time()
-            proc = subprocess.run(args, cwd=build, env=cocotb_env(bench, build, seed), stdout=handle,
-                                  stderr=subprocess.STDOUT, timeout=bench.get("timeout_s", 600))
+def run_verilator(bench, build, seed, clock, binary):
+    args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if os.environ.get("SNG_COVERAGE"):
+        args.append(f"+verilator+coverage+file+{build / 'coverage.dat'}")
+    log = build / "sim.log"
+    with log.open("w") as handle:
+        handle.write(f"model {os.path.relpath(binary, ROOT)}\n")
+        handle.flush()
+        clock["start"] = time.time()
+        proc = subprocess.run(args, cwd=build, env=cocotb_env(bench, build, seed), stdout=handle,
+                              stderr=subprocess.STDOUT, timeout=bench.get("timeout_s", 600))
     return proc.returncode, log
 
 
@@ -224,23 +208,143 @@ def read_results(path):
     return outcomes
 
 
-def run_bench(name, bench, sim, seed):
-    build = Path(os.environ.get("SNG_BUILD_DIR", ROOT / "build")) / sim / name
+def run_bench(name, bench, sim, seed, binary=None):
+    build = build_root() / sim / name
     build.mkdir(parents=True, exist_ok=True)
     results = build / "results.xml"
     results.unlink(missing_ok=True)
     (build / "coverage.dat").unlink(missing_ok=True)
     # Time the simulation from its start, as its wall-clock limit does, and leave out the wait for a job slot
-    # and a model build
     clock = {"start": time.time()}
     try:
-        runner = run_native if sim == "native" else run_verilator
-        code, log = runner(name, bench, build, seed, clock)
+        if sim == "native":
+            code, log = run_native(bench, build, seed, clock)
+        else:
+            code, log = run_verilator(bench, build, seed, clock, binary)
     except subprocess.TimeoutExpired:
-        return name, None, f"wall-clock limit of {bench.get('timeout_s', 600)} s", time.time() - clock["start"]
-    outcomes = read_results(results)
+        return None, f"wall-clock limit of {bench.get('timeout_s', 600)} s", time.time() - clock["start"]
     note = "" if code == 0 else f"simulator exit {code}, see {os.path.relpath(log, ROOT)}"
-    return name, outcomes, note, time.time() - clock["start"]
+    return read_results(results), note, time.time() - clock["start"]
+
+
+class Scheduler:
+    """Start queued jobs on free job slots, the job with the longest chain of work behind it first."""
+
+    def __init__(self):
+        self.queue = []
+        self.order = itertools.count()
+        self.changed = threading.Condition()
+        self.open = 0
+
+    def submit(self, rank, work):
+        with self.changed:
+            heapq.heappush(self.queue, (rank, next(self.order), work))
+            self.open += 1
+            self.changed.notify_all()
+
+    def run(self):
+        while True:
+            with self.changed:
+                while not self.queue and self.open:
+                    self.changed.wait()
+                if not self.open:
+                    return
+            # Only this loop takes jobs off the queue, so it still holds one when the slot comes
+            token = jobs.take()
+            with self.changed:
+                work = heapq.heappop(self.queue)[2]
+            threading.Thread(target=self.start, args=(work, token), daemon=True).start()
+
+    def start(self, work, token):
+        try:
+            work()
+        finally:
+            jobs.give(token)
+            with self.changed:
+                self.open -= 1
+                self.changed.notify_all()
+
+
+class Report:
+    """Print each bench's outcome as it ends and count the tests."""
+
+    def __init__(self):
+        self.expected_fail = known_failures()
+        self.passed = self.failed = self.waived = 0
+        self.ended = set()
+        self.lock = threading.Lock()
+
+    def bench(self, name, outcomes, note, seconds):
+        with self.lock:
+            self.ended.add(name)
+            if not outcomes:
+                print(f"FAIL {name}: no results ({note or 'empty results file'})", flush=True)
+                self.failed += 1
+                return
+            for test, outcome in outcomes:
+                key = f"{name}::{test}"
+                if outcome == "pass" and not note:
+                    print(f"pass {key}", flush=True)
+                    self.passed += 1
+                elif key in self.expected_fail:
+                    print(f"known {key} ({outcome})", flush=True)
+                    self.waived += 1
+                else:
+                    print(f"FAIL {key}: {outcome if outcome != 'pass' else note}", flush=True)
+                    self.failed += 1
+            if note:
+                print(f"FAIL {name}: {note}", flush=True)
+                self.failed += 1
+            print(f"---- {name} done in {seconds:.0f} s", flush=True)
+
+
+# Rough cost of a model build, for the order of jobs only
+BUILD_SECONDS_PER_SOURCE = 3
+
+
+def queue_benches(scheduler, report, names, benches, sim, seed):
+    """Queue every bench, and under Verilator the build of each model ahead of the benches that share it."""
+
+    def bench_job(name, binary=None):
+        def work():
+            try:
+                report.bench(name, *run_bench(name, benches[name], sim, seed, binary))
+            except BaseException as error:
+                report.bench(name, None, f"runner error {error!r}", 0)
+        return work
+
+    # Rank the longest wall-clock limit first, then the top-level benches
+    def rank(name, extra=0):
+        return (-(benches[name].get("timeout_s", 600) + extra), benches[name]["dir"].name != "top")
+
+    if sim == "native":
+        for name in names:
+            scheduler.submit(rank(name), bench_job(name))
+        return
+
+    sharing = {}
+    for name in names:
+        sharing.setdefault(model_folder(benches[name], build_root() / "verilator" / "models"), []).append(name)
+
+    def build_job(folder, users):
+        def work():
+            try:
+                binary = build_model(users[0], benches[users[0]], folder)
+            except BaseException as error:
+                print(f"---- model {folder.name} for {users[0]} failed: {error!r}", flush=True)
+                binary = None
+            for name in users:
+                if binary is None:
+                    report.bench(name, None, f"model build failed, see {os.path.relpath(folder, ROOT)}/build.log", 0)
+                else:
+                    scheduler.submit(rank(name), bench_job(name, binary))
+        return work
+
+    # Rank a build by the longest chain behind it: the build itself and its longest bench
+    for folder, users in sharing.items():
+        users.sort(key=rank)
+        cost = BUILD_SECONDS_PER_SOURCE * len(expand_sources(benches[users[0]]))
+        scheduler.submit(rank(users[0], cost), build_job(folder, users))
 
 
 def main():
@@ -257,44 +361,28 @@ def main():
         print("\n".join(benches))
         return 0
     names = args.benches or [n for n, b in benches.items() if b.get("ci", True)]
-    # Start the longest benches first: the largest wall-clock limit, then the top-level benches
-    names = sorted(names, key=lambda n: (-benches[n].get("timeout_s", 600), benches[n]["dir"].name != "top")
-                   if n in benches else (0, True))
     missing = [n for n in names if n not in benches]
     if missing:
         print(f"unknown bench: {' '.join(missing)}")
         return 2
-    expected_fail = known_failures()
 
-    passed = failed = waived = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_bench, n, benches[n], args.sim, args.seed) for n in names]
-        for job in concurrent.futures.as_completed(jobs):
-            name, outcomes, note, seconds = job.result()
-            if outcomes is None or not outcomes:
-                print(f"FAIL {name}: no results ({note or 'empty results file'})", flush=True)
-                failed += 1
-                continue
-            bench_broken = bool(note)
-            for test, outcome in outcomes:
-                key = f"{name}::{test}"
-                if outcome == "pass" and not bench_broken:
-                    print(f"pass {key}", flush=True)
-                    passed += 1
-                elif key in expected_fail:
-                    print(f"known {key} ({outcome})", flush=True)
-                    waived += 1
-                else:
-                    reason = outcome if outcome != "pass" else note
-                    print(f"FAIL {key}: {reason}", flush=True)
-                    failed += 1
-            if bench_broken:
-                print(f"FAIL {name}: {note}", flush=True)
-                failed += 1
-            print(f"---- {name} done in {seconds:.0f} s", flush=True)
-    print(f"known failures listed in the known-issues list: {waived}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    if args.sim == "native" and not os.environ.get("SNG_SIM_RUN"):
+        print("SNG_SIM_RUN is not set: run the benches through make")
+        return 2
+
+    jobs.serve(args.jobs)
+    report = Report()
+    scheduler = Scheduler()
+    queue_benches(scheduler, report, names, benches, args.sim, args.seed)
+    scheduler.run()
+
+    # Fail a bench that never reported, so that nothing is skipped in silence
+    for name in names:
+        if name not in report.ended:
+            report.bench(name, None, "the runner never ran it", 0)
+    print(f"known failures listed in the known-issues list: {report.waived}")
+    print(f"{report.passed} passed, {report.failed} failed")
+    return 1 if report.failed else 0
 
 
 if __name__ == "__main__":

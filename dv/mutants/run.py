@@ -96,6 +96,8 @@ def main():
     selected = [r for r in selected if not r["test"].startswith("waived")]
     for row in waived:
         print(f"mutant {row['id']} ({row['file']}:{row['line']}): {row['test']}")
+
+    jobs.serve(args.jobs)
     counts = {"killed": 0, "survived": 0, "broken": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, kind in pool.map(run, selected):
