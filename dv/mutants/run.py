@@ -48,7 +48,7 @@ def prove(row, work):
     out = proc.stdout + proc.stderr
     (work / "run.log").write_text(out)
     if proc.returncode == 0 and "DONE (PASS" in out:
-        return row, "killed (proved equivalent)", "killed"
+        return row, "proved equivalent", "proved"
     return row, "not proved equivalent: " + (out.strip().splitlines() or ["no output"])[-1], "survived"
 
 
@@ -95,17 +95,17 @@ def main():
     waived = [r for r in selected if r["test"].startswith("waived")]
     selected = [r for r in selected if not r["test"].startswith("waived")]
     for row in waived:
-        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {row['test']}")
+        print(f"mutant {row['id']} ({row['file']}:{row['line']} {row['operator']}): {row['test']}", flush=True)
 
     jobs.serve(args.jobs)
-    counts = {"killed": 0, "survived": 0, "broken": 0}
+    counts = {"killed": 0, "proved": 0, "survived": 0, "broken": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, kind in pool.map(run, selected):
             counts[kind] += 1
             print(f"mutant {row['id']} ({row['file']}:{row['line']} {row['operator']}): {verdict}", flush=True)
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['broken']} not built, "
-          f"{len(waived)} waived")
-    print(f"{counts['killed']} passed, {counts['survived'] + counts['broken']} failed")
+    print(f"mutants: {counts['killed']} killed, {counts['proved']} proved equivalent, {len(waived)} waived, "
+          f"{counts['survived']} survived, {counts['broken']} not built")
+    print(f"{counts['killed'] + counts['proved']} passed, {counts['survived'] + counts['broken']} failed")
     return 1 if counts["survived"] or counts["broken"] else 0
 
 
