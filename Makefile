@@ -47,14 +47,12 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# Stages that run side by side after lint. The bench and mutant runners, the model builds and the proofs take
-# their jobs from make's jobserver, so that together they keep to CI_JOBS.
-CI_STAGES := coverage test mutants formal
+# Stages that run side by side, the longest first. The bench and mutant runners, the model builds and the proofs
+# take their jobs from make's jobserver, so that together they keep to CI_JOBS.
+CI_STAGES := coverage test mutants formal lint elab
 
 .PHONY: ci $(addprefix ci-,$(CI_STAGES))
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
 	+$(MAKE) -k -j$(CI_JOBS) --no-print-directory $(addprefix ci-,$(CI_STAGES))
 	@echo "ci: every stage passed"
 
