@@ -64,7 +64,8 @@ def run_mutant(row):
     if row["test"].startswith("eqy:"):
         return prove(row, work)
     bench, _, test = row["test"].partition("::")
-    env = dict(os.environ, SNG_RTL_DIR=str(work / "rtl"), SNG_BUILD_DIR=str(work / "build"))
+    # Stop the bench at its first failed test, which already kills the mutant
+    env = dict(os.environ, SNG_RTL_DIR=str(work / "rtl"), SNG_BUILD_DIR=str(work / "build"), COCOTB_MAX_FAILURES="1")
     if test:
         env["SNG_TEST_FILTER"] = test
     proc = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--jobs", "1", bench], env=env,
