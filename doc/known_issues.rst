@@ -81,10 +81,10 @@ Missed targets and checks not run
   write every signal. A top-level model that let VPI read every signal but write only the top-level inputs and the RAM
   arrays ran ``top_kill`` with coverage in 70 s where the current model took 196 s at about the same load, and every
   test passed at the same simulated time. On that model the scrub benches found no RAM model, because VPI no longer
-  showed the RAM parameters (``DEPTH`` and ``WIDTH``), so it needs ``--public-params`` too, and it has not been run on
-  the other benches. The benches therefore still use ``--public-flat-rw``. Two of the 5,116 coverage points of
-  ``top_kill`` (branches in the tracker and the symbol lookup) were hit on the current model and not on the other,
-  probably because the random initial values differ between the two models.
+  showed the RAM parameters (``DEPTH`` and ``WIDTH``), and ``--public-params`` did not bring them back. It has not
+  been run on the other benches. The benches therefore still use ``--public-flat-rw``. Two of the 5,116 coverage
+  points of ``top_kill`` (branches in the tracker and the symbol lookup) were hit on the current model and not on the
+  other, probably because the random initial values differ between the two models.
 - The quick top-level bench (``top``) ran past 600 s under Verilator with coverage beside the other benches, and its
   limit became 900 s, the same as the other top-level benches of its size. When the gap tests came to wait out the
   trigger inhibit of a scanner sweep or two, it ran past 900 s as well, so ``HaltLostInGapTest`` and
