@@ -98,6 +98,13 @@ def main():
     for row in waived:
         print(f"mutant {row['id']} ({row['file']}:{row['line']} {row['operator']}): {row['test']}", flush=True)
 
+    # Start the equivalence proofs first, then the whole benches, then the single tests, the longest runs first
+    def length(row):
+        if row["test"].startswith("eqy:"):
+            return 0
+        return 2 if "::" in row["test"] else 1
+
+    selected.sort(key=length)
     jobs.serve(args.jobs)
     counts = {"killed": 0, "proved": 0, "survived": 0, "broken": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
