@@ -1971,6 +1971,9 @@ Requests that meet
      - the two run one after the other, and each keeps the other's word
    * - basis write and a scanner visit of the same leg
      - ordered in the leg pipeline, so the scanner's write-back keeps the new basis or the write follows it
+   * - leg state or configuration write and a scanner visit of the same leg
+     - the write waits until the visit has written its words back, so a repair that the visit made to the row's other
+       code word is kept
    * - basis write and a scrub pass over a basket holding the leg
      - the pass is not aborted. If the pass has already read the leg, its capture row takes the basis walk, and
        otherwise its read returns the effective prices under the new basis, so the check finds no mismatch
