@@ -60,9 +60,14 @@ rtl/sng_scrub_pkg.sv
 rtl/sng_scrub_dot.sv
 rtl/sng_scrubber.sv
 rtl/sng_regs_pkg.sv
+rtl/sng_regs_decode_pkg.sv
+rtl/sng_regs_access_if.sv
+rtl/sng_ecc_count_if.sv
 rtl/sng_axil_slave.sv
 rtl/sng_counters.sv
 rtl/sng_table_window.sv
+rtl/sng_regs_counters.sv
+rtl/sng_regs_ecc.sv
 rtl/sng_regs.sv
 rtl/sng_bg_split.sv
 rtl/sng_bg_arb.sv

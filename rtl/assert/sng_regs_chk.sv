@@ -274,15 +274,15 @@ bind sng_regs sng_regs_chk u_sng_regs_chk (
     .note_hold     (table_note.hold),
     .bg_req_valid  (basket_bg.req_valid),
     .init_done     (init_done),
-    .ecc_status      (ecc_uncorrectable),
-    .ecc_status_clear(ecc_status_clear),
-    .ecc_sticky_found(sticky_found),
-    .ecc_rebuild     (ecc_rebuild),
-    .ecc_shared_count(ecc_step_q[ECC_MEM_LIST][EV_ECC_CORRECTED] > 1),
+    .ecc_status      (u_ecc.ecc_uncorrectable),
+    .ecc_status_clear(u_ecc.ecc_status_clear),
+    .ecc_sticky_found(u_ecc.sticky_found),
+    .ecc_rebuild     (u_ecc.ecc_rebuild),
+    .ecc_shared_count(u_ecc.ecc_step_q[sng_pkg::ECC_MEM_LIST][sng_regs_pkg::EV_ECC_CORRECTED] > 1),
     .inject_used     (inject_used),
     .answer_owed     (u_window.answer_owed),
     .bg_answer_owed  (u_window.bg_answer_owed),
     .owed_wait       ((u_window.to_bank && u_window.bg_answer_owed)
                       || (!u_window.to_bank && |(u_window.answer_owed & (HOST_PORTS'(1) << u_window.port)))),
-    .ecc_reports     (report_q)
+    .ecc_reports     (u_ecc.report_q)
 );

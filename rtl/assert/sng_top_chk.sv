@@ -188,7 +188,7 @@ bind sng_top sng_top_chk u_top_chk (
       ecc[12].report, ecc[11].report, ecc[10].report, ecc[9].report, ecc[8].report, ecc[7].report,
       ecc[6].report, ecc[5].report, ecc[4].report, ecc[3].report, ecc[2].report, ecc[1].report, ecc[0].report
     }),
-    .ecc_uncorrectable(u_regs.ecc_uncorrectable),
+    .ecc_uncorrectable(u_regs.u_ecc.ecc_uncorrectable),
     .gap_take({
       ecc_gap[3].valid && ecc_gap[3].ready,
       ecc_gap[2].valid && ecc_gap[2].ready,
