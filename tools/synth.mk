@@ -72,10 +72,36 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
   if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
   else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
 
+# Equivalence of a unit's RTL at an older commit (EQ_OLD) with the RTL of the working tree, for a change that
+# keeps the unit's ports. The old RTL is synthesized as the unit and its netlist is proved against a reference of
+# the new RTL. EQ_LIST names the file list of both sides, so rtl/sng_lean.f proves the lean build.
+EQ_OLD ?= HEAD
+EQ_LIST ?= $(SYNTH_UNIT_LIST)
+eq_rtl = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)_rtl_$(basename $(notdir $(EQ_LIST)))); \
+  echo "eq-rtl: $(1), RTL of $(EQ_OLD) against the working tree ($(EQ_LIST)), log in $$work/eq.log"; \
+  rm -rf $$work && mkdir -p $$work/old $$work/in && \
+  git archive $(EQ_OLD) rtl syn/units | tar -x -C $$work/old && \
+  { cd $$work/old && SYNTH_TOP=$$top SYNTH_SOURCES="$(EQ_LIST) $(call unit_shell,$(1))" SYNTH_OUT=$$work/synth \
+    SYNTH_SDC=$(ROOT)/syn/sng_top.sdc SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" \
+    SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+    gatesyn $(ROOT)/tools/synth.tcl > $$work/synth.log 2>&1; } || \
+    { echo "eq-rtl: $(1) FAIL, synthesis of $(EQ_OLD)"; tail -n 30 $$work/synth.log; exit 1; }; \
+  gatesyn ref --top $$top $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) -o $$work/in/ref.v \
+    --findings $$work/findings.txt -f $(EQ_LIST) $(call unit_shell,$(1)) > $$work/ref.log 2>&1 || \
+    { echo "eq-rtl: $(1) FAIL, reference of the working tree"; tail -n 30 $$work/ref.log; exit 1; }; \
+  cp $$work/synth/$$top.v $$work/in/net.v && cp -r $$work/synth/stages $$work/in/stages && \
+  golden_x=free; if grep -qE '^(x|z|undriven|full_case|parallel_case) ' $$work/findings.txt; then golden_x=dont_care; fi; \
+  printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$$top'" "verilog_design2_top: '$$top'" "liberty_files: [$(eq_libs)]" \
+    "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+    "threads: $(SYNTH_THREADS)" "budget_wall_s: $(EQ_WALL_S)" "report_json: 'report.json'" > $$work/job.yaml && \
+  if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq-rtl: $(1) PASS (golden_x $$golden_x)"; \
+  else echo "eq-rtl: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
+
 PNR_UNITS ?= sng_ingress_parser sng_ab_tracker sng_frame_ctl sng_symbol_lookup sng_leg_state sng_fanout sng_xbar \
   sng_accum_bank sng_resolver sng_scrubber sng_nav_pub sng_regs
 
-.PHONY: synth synth-unit pnr pnr-unit eq-unit gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
+.PHONY: synth synth-unit pnr pnr-unit eq-unit eq-rtl gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
 
 synth:
 	@$(call synth_run,sng_top,$(SYNTH_TOP_LIST),$(SYNTH_DIR)/sng_top)
@@ -88,6 +114,9 @@ pnr-unit:
 
 eq-unit:
 	@$(call eq_unit,$(UNIT))
+
+eq-rtl:
+	@$(call eq_rtl,$(UNIT))
 
 # Lay out and prove every unit, and fail at the end if one failed. Each unit is a target of its own, so that
 # make -j2 pnr lays out two units at a time.
