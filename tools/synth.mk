@@ -81,12 +81,12 @@ eq_rtl = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)_rtl_$(bas
   echo "eq-rtl: $(1), RTL of $(EQ_OLD) against the working tree ($(EQ_LIST)), log in $$work/eq.log"; \
   rm -rf $$work && mkdir -p $$work/old $$work/in && \
   git archive $(EQ_OLD) rtl syn/units | tar -x -C $$work/old && \
-  { cd $$work/old && SYNTH_TOP=$$top SYNTH_SOURCES="$(EQ_LIST) $(call unit_shell,$(1))" SYNTH_OUT=$$work/synth \
+  ( cd $$work/old && SYNTH_TOP=$$top SYNTH_SOURCES="$(EQ_LIST) $(call unit_shell,$(1))" SYNTH_OUT=$$work/synth \
     SYNTH_SDC=$(ROOT)/syn/sng_top.sdc SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" \
     SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
-    gatesyn $(ROOT)/tools/synth.tcl > $$work/synth.log 2>&1; } || \
+    gatesyn $(ROOT)/tools/synth.tcl > $$work/synth.log 2>&1 ) || \
     { echo "eq-rtl: $(1) FAIL, synthesis of $(EQ_OLD)"; tail -n 30 $$work/synth.log; exit 1; }; \
-  gatesyn ref --top $$top $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) -o $$work/in/ref.v \
+  cd $(ROOT) && gatesyn ref --top $$top $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) -o $$work/in/ref.v \
     --findings $$work/findings.txt -f $(EQ_LIST) $(call unit_shell,$(1)) > $$work/ref.log 2>&1 || \
     { echo "eq-rtl: $(1) FAIL, reference of the working tree"; tail -n 30 $$work/ref.log; exit 1; }; \
   cp $$work/synth/$$top.v $$work/in/net.v && cp -r $$work/synth/stages $$work/in/stages && \
