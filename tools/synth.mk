@@ -75,8 +75,14 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
 # Equivalence of a unit's RTL at an older commit (EQ_OLD) with the RTL of the working tree, for a change that
 # keeps the unit's ports. The old RTL is synthesized as the unit and its netlist is proved against a reference of
 # the new RTL. EQ_LIST names the file list of both sides, so rtl/sng_lean.f proves the lean build.
+# A register that moved in the hierarchy keeps its old name in the old netlist, and the checker pairs registers by
+# name. EQ_RENAME names a file of old and new names, which renames them in the old netlist and its stages. The names
+# only guide the search, so a wrong pair can slow the proof but cannot make it pass.
 EQ_OLD ?= HEAD
 EQ_LIST ?= $(SYNTH_UNIT_LIST)
+EQ_RENAME ?=
+# golden_x follows the reference findings unless EQ_GOLDEN_X names it
+EQ_GOLDEN_X ?=
 eq_rtl = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)_rtl_$(basename $(notdir $(EQ_LIST)))); \
   echo "eq-rtl: $(1), RTL of $(EQ_OLD) against the working tree ($(EQ_LIST)), log in $$work/eq.log"; \
   rm -rf $$work && mkdir -p $$work/old $$work/in && \
@@ -90,7 +96,9 @@ eq_rtl = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)_rtl_$(bas
     --findings $$work/findings.txt -f $(EQ_LIST) $(call unit_shell,$(1)) > $$work/ref.log 2>&1 || \
     { echo "eq-rtl: $(1) FAIL, reference of the working tree"; tail -n 30 $$work/ref.log; exit 1; }; \
   cp $$work/synth/$$top.v $$work/in/net.v && cp -r $$work/synth/stages $$work/in/stages && \
+  $(if $(EQ_RENAME),python3 tools/eq_rename.py $(EQ_RENAME) $$work/in/net.v $$work/in/stages/* > $$work/rename.log &&) \
   golden_x=free; if grep -qE '^(x|z|undriven|full_case|parallel_case) ' $$work/findings.txt; then golden_x=dont_care; fi; \
+  $(if $(EQ_GOLDEN_X),golden_x=$(EQ_GOLDEN_X);) \
   printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
     "verilog_design1_top: '$$top'" "verilog_design2_top: '$$top'" "liberty_files: [$(eq_libs)]" \
     "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
