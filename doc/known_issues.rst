@@ -21,9 +21,9 @@ Missed targets and checks not run
   state by 0.6 ps. Their layouts met by 305.7 ps and 65.0 ps.
 - ``make synth-unit UNIT=sng_regs`` meets 3,125 ps by only 0.7 ps by the layout estimate since the register block
   was split into submodules, on the path from ``rst_n`` through the reset's inverter tree to ``s_axil_wready``.
-  Before the split the unit met by 92.9 ps (120.1 ps on that path). The logic did not change, which the equivalence
-  checker proved, so the loss lies in the reset tree that synthesis builds for the new hierarchy. The unit has not
-  been laid out since the split.
+  Before the split the unit met by 92.9 ps (120.1 ps on that path). The equivalence checker proved the old unit's
+  netlist against the new RTL in both builds (``make eq-rtl``), so the loss lies in the reset tree that synthesis
+  builds for the new hierarchy. The unit has not been laid out since the split.
 - The fan-out engine is laid out at a core utilization of 45%, where every other unit takes 25%. At 25% its core is
   set by its 40 list tiles, and its layout missed setup by 345.1 ps on a path from ``host.req_valid`` through the list
   port grant, which memory protection made choose the patrol's write-back as well, to a tile's write data. A second
