@@ -65,42 +65,68 @@ eq_unit = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)); ref=$(
   cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $$work/in/net.v && \
   cp -r $(SYNTH_DIR)/$(1)/stages $$work/in/stages && \
   golden_x=free; if grep -qE '^(x|z|undriven|full_case|parallel_case) ' $$ref/findings.txt; then golden_x=dont_care; fi; \
+  $(call eq_check,eq,$(1))
+
+# Write the job file of the checker and run it, in the folder $$work that holds in/ref.v, in/net.v and in/stages.
+# golden_x follows the reference findings, and EQ_GOLDEN_X=free refuses the latitude that an x of the reference
+# would otherwise give.
+# $(1) label, $(2) unit
+EQ_GOLDEN_X ?=
+eq_check = $(if $(EQ_GOLDEN_X),golden_x=$(EQ_GOLDEN_X);) \
   printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
     "verilog_design1_top: '$$top'" "verilog_design2_top: '$$top'" "liberty_files: [$(eq_libs)]" \
     "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
     "threads: $(SYNTH_THREADS)" "budget_wall_s: $(EQ_WALL_S)" "report_json: 'report.json'" > $$work/job.yaml && \
-  if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
-  else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
+  if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "$(1): $(2) PASS (golden_x $$golden_x)"; \
+  else echo "$(1): $(2) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
 
 # Equivalence of the netlist of one synthesis run with the reference of another run of the same unit, for example
 # the netlist of the RTL before a change against the reference of the RTL after it. EQ_NET_DIR and EQ_REF_DIR are
-# synthesis folders of make synth-unit, and the netlist's own stages guide the search. EQ_GOLDEN_X=free refuses the
-# latitude that an x of the reference would otherwise give. Where the change moved logic into new child instances
-# of EQ_RENAME_SCOPE (u_scrubber), the netlist and its stages are first renamed after the netlist of EQ_REF_DIR, so
-# that the checker can pair the registers by name. The rename only moves names and never joins two nets.
+# synthesis folders of make synth-unit, and the netlist's own stages guide the search. Where the change moved logic
+# into new child instances of EQ_RENAME_SCOPE (u_scrubber), the netlist and its stages are first renamed after the
+# netlist of EQ_REF_DIR, so that the checker can pair the registers by name. The rename only moves names and never joins two nets.
 EQ_RENAME_SCOPE ?=
 EQ_NET_DIR ?= $(SYNTH_DIR)/$(UNIT)
 EQ_REF_DIR ?= $(SYNTH_DIR)/$(UNIT)
 EQ_RUN_DIR ?= $(EQ_DIR)/$(UNIT)-runs
-EQ_GOLDEN_X ?=
 eq_runs = top=$(call unit_top,$(1)); work=$$(realpath -m $(4)); \
   echo "eq: $(1), netlist of $(2) against the reference of $(3), log in $$work/eq.log"; \
   rm -rf $$work && mkdir -p $$work/in && \
   cp $(3)/ref/$$top.ref.v $$work/in/ref.v && cp $(3)/ref/$$top.ref.v.boxes $$work/in/ref.v.boxes && \
   cp $(2)/$$top.v $$work/in/net.v && cp -r $(2)/stages $$work/in/stages && \
   golden_x=free; if grep -qE '^(x|z|undriven|full_case|parallel_case) ' $(3)/ref/findings.txt; then golden_x=dont_care; fi; \
-  $(if $(EQ_GOLDEN_X),golden_x=$(EQ_GOLDEN_X);) \
-  printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-    "verilog_design1_top: '$$top'" "verilog_design2_top: '$$top'" "liberty_files: [$(eq_libs)]" \
-    "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
-    "threads: $(SYNTH_THREADS)" "budget_wall_s: $(EQ_WALL_S)" "report_json: 'report.json'" > $$work/job.yaml && \
-  if (cd $$work && eqcheck --config job.yaml > eq.log 2>&1); then echo "eq: $(1) PASS (golden_x $$golden_x)"; \
-  else echo "eq: $(1) FAIL (exit $$?, golden_x $$golden_x)"; tail -n 5 $$work/eq.log; exit 1; fi
+  $(call eq_check,eq,$(1))
+
+# Equivalence of a unit's RTL at an older commit (EQ_OLD) with the RTL of the working tree, for a change that
+# keeps the unit's ports. The old RTL is synthesized as the unit and its netlist is proved against a reference of
+# the new RTL. EQ_LIST names the file list of both sides, so rtl/sng_lean.f proves the lean build.
+# A register that moved in the hierarchy keeps its old name in the old netlist, and the checker pairs registers by
+# name. EQ_RENAME names a file of old and new names, which renames them in the old netlist and its stages. The names
+# only guide the search, so a wrong pair can slow the proof but cannot make it pass.
+EQ_OLD ?= HEAD
+EQ_LIST ?= $(SYNTH_UNIT_LIST)
+EQ_RENAME ?=
+eq_rtl = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)_rtl_$(basename $(notdir $(EQ_LIST)))); \
+  echo "eq-rtl: $(1), RTL of $(EQ_OLD) against the working tree ($(EQ_LIST)), log in $$work/eq.log"; \
+  rm -rf $$work && mkdir -p $$work/old $$work/in && \
+  git archive $(EQ_OLD) rtl syn/units | tar -x -C $$work/old && \
+  ( cd $$work/old && SYNTH_TOP=$$top SYNTH_SOURCES="$(EQ_LIST) $(call unit_shell,$(1))" SYNTH_OUT=$$work/synth \
+    SYNTH_SDC=$(ROOT)/syn/sng_top.sdc SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" \
+    SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+    gatesyn $(ROOT)/tools/synth.tcl > $$work/synth.log 2>&1 ) || \
+    { echo "eq-rtl: $(1) FAIL, synthesis of $(EQ_OLD)"; tail -n 30 $$work/synth.log; exit 1; }; \
+  cd $(ROOT) && gatesyn ref --top $$top $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) -o $$work/in/ref.v \
+    --findings $$work/findings.txt -f $(EQ_LIST) $(call unit_shell,$(1)) > $$work/ref.log 2>&1 || \
+    { echo "eq-rtl: $(1) FAIL, reference of the working tree"; tail -n 30 $$work/ref.log; exit 1; }; \
+  cp $$work/synth/$$top.v $$work/in/net.v && cp -r $$work/synth/stages $$work/in/stages && \
+  $(if $(EQ_RENAME),python3 tools/eq_rename.py $(EQ_RENAME) $$work/in/net.v $$work/in/stages/* > $$work/rename.log &&) \
+  golden_x=free; if grep -qE '^(x|z|undriven|full_case|parallel_case) ' $$work/findings.txt; then golden_x=dont_care; fi; \
+  $(call eq_check,eq-rtl,$(1))
 
 PNR_UNITS ?= sng_ingress_parser sng_ab_tracker sng_frame_ctl sng_symbol_lookup sng_leg_state sng_fanout sng_xbar \
   sng_accum_bank sng_resolver sng_scrubber sng_nav_pub sng_regs
 
-.PHONY: synth synth-unit pnr pnr-unit eq-unit eq-runs gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
+.PHONY: synth synth-unit pnr pnr-unit eq-unit eq-runs eq-rtl gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
 
 synth:
 	@$(call synth_run,sng_top,$(SYNTH_TOP_LIST),$(SYNTH_DIR)/sng_top)
@@ -115,9 +141,12 @@ eq-unit:
 	@$(call eq_unit,$(UNIT))
 
 eq-runs:
-	@$(if $(EQ_RENAME_SCOPE),python3 tools/eq_rename.py $(EQ_NET_DIR) $(EQ_REF_DIR) $(EQ_RUN_DIR)-renamed \
+	@$(if $(EQ_RENAME_SCOPE),python3 tools/eq_rename_scope.py $(EQ_NET_DIR) $(EQ_REF_DIR) $(EQ_RUN_DIR)-renamed \
 	  --top $(call unit_top,$(UNIT)) --scope $(EQ_RENAME_SCOPE) || exit 1;) \
 	  $(call eq_runs,$(UNIT),$(if $(EQ_RENAME_SCOPE),$(EQ_RUN_DIR)-renamed,$(EQ_NET_DIR)),$(EQ_REF_DIR),$(EQ_RUN_DIR))
+
+eq-rtl:
+	@$(call eq_rtl,$(UNIT))
 
 # Lay out and prove every unit, and fail at the end if one failed. Each unit is a target of its own, so that
 # make -j2 pnr lays out two units at a time.
