@@ -747,6 +747,22 @@ async def test_basis_ecc_scanner(dut):
     check_baskets(env)
 
 
+async def legs_ahead_of_scanner(dut, basis_base):
+    """Bring up three listed legs with a basis each, 40 legs ahead of the staleness scanner."""
+    env = SliceEnv(dut)
+    await env.start()
+    base = dut.u_leg.u_scanner.scan_leg.value.to_unsigned() + 40
+    legs = [base, base + 1, base + 2]
+    lists = Lists()
+    for leg in legs:
+        lists.add(leg, leg - base, 5)
+    await configure(env, legs, lists)
+    for leg in legs:
+        await env.write_basis(leg, basis_base + leg)
+    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < base, "setup too slow for the scanner"
+    return env, legs
+
+
 async def write_ahead_of_scan(env, leg, write):
     """Start a host write of the leg in the last cycle before the scanner's ticket for that leg, and watch the
     scanner's visit. Return the write's answer and whether the visit was held over a row the write overtook."""
@@ -777,18 +793,8 @@ async def test_scanner_fix_overtaken(dut):
     """A scanner write-back of a corrected configuration or basis is dropped when a configuration write of the
     leg reaches the row between the scanner's read and its write-back. A basis write is never overtaken this way,
     because the scanner's visit waits for it."""
-    env = SliceEnv(dut)
-    await env.start()
-    base = dut.u_leg.u_scanner.scan_leg.value.to_unsigned() + 40
-    config_flip, basis_flip, basis_first = base, base + 1, base + 2
-    legs = [config_flip, basis_flip, basis_first]
-    lists = Lists()
-    for leg in legs:
-        lists.add(leg, leg - base, 5)
-    await configure(env, legs, lists)
-    for leg in legs:
-        await env.write_basis(leg, 800 + leg)
-    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < base, "setup too slow for the scanner"
+    env, legs = await legs_ahead_of_scanner(dut, 800)
+    config_flip, basis_flip, basis_first = legs
 
     # Plant one flip in each leg ahead of the scanner
     env.plant("config", config_flip, 21)
@@ -879,18 +885,8 @@ async def test_write_behind_scanner_fix(dut):
     """A basis write or a full leg state write that follows the scanner's visit of its leg in the pipeline keeps
     the configuration word that the visit wrote back corrected, and a configuration write keeps the corrected
     basis, so every word reads clean afterwards."""
-    env = SliceEnv(dut)
-    await env.start()
-    base = dut.u_leg.u_scanner.scan_leg.value.to_unsigned() + 40
-    basis_leg, state_leg, config_leg = base, base + 1, base + 2
-    legs = [basis_leg, state_leg, config_leg]
-    lists = Lists()
-    for leg in legs:
-        lists.add(leg, leg - base, 5)
-    await configure(env, legs, lists)
-    for leg in legs:
-        await env.write_basis(leg, 900 + leg)
-    assert dut.u_leg.u_scanner.scan_leg.value.to_unsigned() < base, "setup too slow for the scanner"
+    env, legs = await legs_ahead_of_scanner(dut, 900)
+    basis_leg, state_leg, config_leg = legs
 
     # Plant one flip in each leg ahead of the scanner, in the word that its write does not store
     env.plant("config", basis_leg, 33)
