@@ -13,32 +13,45 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- ``make synth`` on the RTL with memory protection and futures legs met 3,125 ps with 8.6 ps to spare by the layout
-  estimate (release 1.0: 25.6 ps), and a run on nearly the same RTL met it by 0.4 ps, both on a path from the leg
-  pipeline's read stage into the basis arithmetic of its write stage. The leg pipeline and the resolver have been
-  restructured since, without a change at their ports. Synthesized alone (``make synth-unit UNIT=sng_leg_state``),
-  the leg state's worst register path went from 0.6 ps to 81.7 ps (from the read stage's hold to the walk flag of
-  the write stage), short of the 100 ps aimed at. The unit's worst path is a port path of 23.9 ps, from the slot
-  state through the issue arbitration to ``rec_in_ready`` (9.3 ps before). Synthesis built every sum and compare of
-  the read stage as a ripple carry chain, so a small change of the RTL moves these figures by tens of picoseconds.
-  The resolver's path from the slot state through its arming row select met by 3.6 ps before and by at least
-  572.0 ps after (``make synth-unit UNIT=sng_resolver``). The resolver's worst path is then 111.6 ps, the trigger
-  queue's valid flag at the output of a lane, because synthesis builds one lane for all eight places and gives that
-  output little of the cycle, and 500 ps for the unit timed as a whole.
+- ``make synth`` on the current RTL meets 3,125 ps by 8.5 ps by the layout estimate, on a stage of an accumulator
+  bank's update pipeline (``u_bank.p1_op[500]`` to ``p2[127]``), which has not changed since futures legs. A run on
+  the same RTL before the module splits met by 33.0 ps on the same stage, so that stage's slack moves by 25 ps from
+  run to run. The three paths that had set the margin before were restructured without a change at the ports:
+  the leg pipeline's read stage into the basis arithmetic of its write stage (0.4 ps before), the resolver's slot
+  state through its arming row select (3.6 ps in the unit), and the leg state path of the unit's synthesis (0.6 ps).
+  The resolver's path now meets by at least 572.0 ps (``make synth-unit UNIT=sng_resolver``), and the leg pipeline's
+  by 36.3 ps in ``make synth`` and 81.7 ps in ``make synth-unit UNIT=sng_leg_state``, short of the 100 ps aimed at.
+  Synthesis builds every sum and compare of the read stage as a ripple carry chain, so a small change of the RTL moves
+  these figures by tens of picoseconds.
+- The leg state's worst path is now a port path from the slot states (``ctl.slot_state``) through the issue
+  arbitration to the ready outputs, which meets by 23.9 ps in ``make synth-unit UNIT=sng_leg_state`` and by 9.4 ps
+  in its layout (``make pnr PNR_UNITS=sng_leg_state``), where it met by 65.0 ps before the retiming. A second attempt
+  registered the slot states for the issue stall and the buffer's resolution. It took the slot states off every
+  ready path and passed the slice benches, ``top::LatencyTest`` and ``top_kill``, but the unit then met by only
+  17.5 ps on a path from the host request into ``rec_in_ready``, so it was not taken.
 - ``make synth-unit UNIT=sng_regs`` meets 3,125 ps by only 0.7 ps by the layout estimate since the register block
   was split into submodules, on the path from ``rst_n`` through the reset's inverter tree to ``s_axil_wready``.
   Before the split the unit met by 92.9 ps (120.1 ps on that path). The equivalence checker proved the old unit's
   netlist against the new RTL in both builds (``make eq-rtl``), so the loss lies in the reset tree that synthesis
   builds for the new hierarchy. The unit has not been laid out since the split.
-- The fan-out engine is laid out at a core utilization of 45%, where every other unit takes 25%. At 25% its core is
-  set by its 40 list tiles, and its layout missed setup by 345.1 ps on a path from ``host.req_valid`` through the list
-  port grant, which memory protection made choose the patrol's write-back as well, to a tile's write data. A second
-  path, through the read select and the error correction into ``row_data_q``, missed by 236.8 ps. At 45% it met by
-  249.2 ps. A register on the tile write-data select and the correction in a cycle of its own would remove both
-  paths at any utilization. The second adds a cycle to the list read, which the latency budget has room for (26 of
-  28 cycles). Neither change has been made. ``make -j2 pnr`` on
-  the final RTL ran before the setting and reported the fan-out engine as failed, and ``make pnr-unit`` and ``make
-  eq-unit`` then passed it (see the physical design notes).
+- The fan-out engine now decides its list port (walk, host or patrol write-back) a cycle ahead, so the tile enables,
+  address and write data come from registers, and it is laid out at the core utilization of every other unit (25%),
+  where it had missed setup by 345.1 ps (``make pnr-unit UNIT=sng_fanout``, 307.0 ps of setup slack now). The
+  correction of a list row was not given a cycle of its own. A walk row is still checked in the registered row, and
+  a row with a correctable error still holds the walk for one cycle while the corrected row is loaded, so a clean row
+  reaches the multipliers in the cycle it did before. A correction stage behind the registered row made every
+  corrected row cost two cycles, which ``fanout::test_hot_leg_rate`` refuses (a span of at most 512 cycles plus one
+  per corrected row), and a check on the read itself missed setup by 1,136 ps in layout, from the list's tile select
+  through the read select and the decoder. Both were reverted. The path into ``row_data_q`` that had missed by
+  236.8 ps at 25% meets by 628.7 ps in the new layout. By the synthesis estimate of the unit alone
+  (``make synth-unit UNIT=sng_fanout``) the unit meets by only 5.6 ps, from ``row_data_q`` into a multiplier's first
+  stage.
+- A host list command that the table window withdraws at its 8,192-cycle limit in the very cycle in which the
+  fan-out engine grants it the list port is still written. The engine serves a waiting host command within 16
+  cycles, so the limit is not reached in normal operation, and the specification allows a table to carry out a
+  command that timed out.
+- Since the list port is decided a cycle ahead, the fan-out engine keeps one row fewer in flight under crossbar
+  backpressure, and a host command may wait one cycle longer for its turn.
 - A basis write that waits for its leg in the speculation buffer holds every later record of its slice, not only
   those of its own leg, so that no record can pass it. While it waits, a tick of another leg of that slice waits too,
   and the tick-to-trigger figure holds only for a slice without a waiting basis write. The wait ends with the verdict
@@ -71,21 +84,22 @@ Missed targets and checks not run
   the take report above) is timed only in parts against the port delays.
 - A layout's slack moves by up to 25 ps when only the hold margin changes (the tracker from 23.1 ps to -1.5 ps, the
   scrubber's hold from 12.9 ps to -6.5 ps, in earlier layouts), so a unit whose slack is under that can miss in a
-  later layout. In the layout of the final RTL the scrubber met hold by 10.6 ps and the tracker by 14.3 ps, and the
-  leg state met setup by 65.0 ps.
+  later layout. In the layouts of the current RTL the scrubber meets hold by 10.6 ps and the tracker by 14.3 ps, and
+  the leg state meets setup by 9.4 ps.
 - The fan-out engine's clock reaches its 40 list tile pins 300 to 500 ps before its registers at the slow corner
-  (289.0 ps against 783.2 ps at a register in the layout at 25%), so paths into the tiles lose that time. At 45% every
-  path meets by at least 249.2 ps.
+  (289.0 ps against 783.2 ps at a register in an earlier layout at 25%), so paths into the tiles lose that time. With
+  the tile inputs driven from registers, every path into the tiles meets by at least 947.1 ps at 25%.
 - ``make gate-top`` runs quick-set tests through a bench that serves the ports over pipes (``dv/gate``). It cannot
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
-- ``.ci/run`` took 55 minutes on 8 cores in a clean clone on the RTL with memory protection, against the aim of half
-  an hour (release 1.0 took 35 minutes alone). Futures legs added about 4,500 s of top-level simulation, which runs
-  twice (natively and under coverage), so a run now takes well over an hour. Its longest chain is the Verilator build
-  of the top level, which took 1,258 s in the last run on a loaded machine, followed by the long top-level benches
-  under coverage. The last run on the RTL with futures legs was made on a machine shared with other work, and its
-  failures on wall-clock limits led to the bench splits described below. It has not been run again since.
+- ``.ci/run`` on a clean clone of the current RTL took 31 minutes 51 seconds on 8 cores, against the aim of half an
+  hour (46 minutes 26 seconds before this revision, 55 minutes on the RTL with memory protection alone). The work
+  shrank because the models are built ahead of their benches on every free job slot and share the compiled Verilator
+  runtime through ccache, lint runs beside the other stages, a mutant's bench stops at its first failure, and the
+  top-level testbench drives its clock from the simulator and reads its output streams once per beat. Its longest
+  chain is still a Verilator build of the top level (473 s to 560 s for each of its three models) followed by the
+  long top-level benches under coverage, which spend three quarters of their time in the model (see the next entry).
 - Under Verilator with coverage a top-level bench takes about twice the CPU time that it takes on the project's
   simulator (``top_kill``: 219 s against 109 s), and three quarters of it is spent in the model. About 40% goes to the
   model's input-combinational functions, which it evaluates again at every step because ``--public-flat-rw`` lets VPI
@@ -93,9 +107,20 @@ Missed targets and checks not run
   arrays ran ``top_kill`` with coverage in 70 s where the current model took 196 s at about the same load, and every
   test passed at the same simulated time. On that model the scrub benches found no RAM model, because VPI no longer
   showed the RAM parameters (``DEPTH`` and ``WIDTH``), and ``--public-params`` did not bring them back. It has not
-  been run on the other benches. The benches therefore still use ``--public-flat-rw``. Two of the 5,116 coverage
+  been run on the other benches. A second model, built without ``--public-flat-rw`` and with a configuration file that
+  made every signal readable and only the top-level inputs, the RAM arrays and the signals that tests force
+  writable, ran ``top_kill`` with coverage in 56 s, and ``fanout`` and ``slice`` passed on it. Its rule also made the
+  index of every generate loop public, so the simulator's interface showed each generate loop as a scope of its own
+  and no longer as an array (``g_bank[i]``, ``g_set[i]``), and the RAM walk of ``top_scrub`` and seven tests of
+  ``scrub`` failed. The benches therefore still use ``--public-flat-rw``. Two of the 5,116 coverage
   points of ``top_kill`` (branches in the tracker and the symbol lookup) were hit on the current model and not on the
   other, probably because the random initial values differ between the two models.
+- Every top-level test still resets the block and waits for its own init sweep (5,120 cycles), about a third of the
+  time of the quick benches on the project's simulator and under Verilator. Tests cannot share one sweep, because
+  the tables cannot be loaded and the lanes stay closed until the sweep ends, and a test that began from the state of
+  the previous one would see other counters, interrupt status, channel states, arming, slot masks and symbol
+  placement than its expected values assume, and other scanner, patrol and time-base phases than the gap-window and
+  scanner-race tests measure from reset. Sharing would therefore change what the tests check.
 - The quick top-level bench (``top``) ran past 600 s under Verilator with coverage beside the other benches, and its
   limit became 900 s, the same as the other top-level benches of its size. When the gap tests came to wait out the
   trigger inhibit of a scanner sweep or two, it ran past 900 s as well, so ``HaltLostInGapTest`` and

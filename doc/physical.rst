@@ -200,17 +200,15 @@ Results
 -------
 
 The figures below come from ``make synth``, ``make -j2 pnr``, ``make gate-reset`` and ``make gate-top`` on the RTL
-with memory protection and futures legs, unless a row names an earlier RTL. The layout of every unit but the leg
-state, and the two gate-level runs, used the revision before the final one. The final revision only removed an
-unused field of the leg pipeline's write stage and edited comments, and ``make synth`` and the leg state's layout
-(``make pnr`` with ``PNR_UNITS=sng_leg_state``) were run again on it, which gave the figures of the full design and
-of the leg state below. On the earlier revision, ``make synth`` met by 0.4 ps on a path of the leg pipeline in slice
-2 (``u_leg_state.u_pipe.s1_q[420]`` to ``s2_q[627]``, 1,051,242 cells), and the leg state met its layout by 81.7 ps
-of setup and 22.7 ps of hold. ``make synth`` took 41 minutes and ``make -j2 pnr`` took 121 minutes, side by side on a
-shared machine. ``make -j2 pnr`` ended with ``pnr: FAIL: sng_fanout``, because the fan-out engine missed setup at the
-core utilization of the other units. The fan-out engine was laid out again at its own utilization with ``make
-pnr-unit UNIT=sng_fanout`` (13 minutes) and proved with ``make eq-unit UNIT=sng_fanout``, and its rows below come
-from that run (see the fan-out engine below).
+with memory protection and futures legs, unless a row names other RTL. Three units have changed since for timing:
+the fan-out engine, which now decides its list port a cycle ahead, the leg state, whose read stage forms its buffer
+lookup, leg compares and price checks from registers, and the resolver, whose lanes select the arming row before the
+slot states reach it. Their rows below come from ``make pnr PNR_UNITS="sng_leg_state sng_resolver"`` (11.5 minutes
+for both, side by side) and from ``make pnr-unit UNIT=sng_fanout`` and ``make eq-unit UNIT=sng_fanout`` on that RTL.
+The scrubber and the register block were split into submodules with their ports and behaviour unchanged. Their
+synthesis rows come from ``make synth-unit`` on the split RTL, and their layout rows are those of the RTL before the
+split, because the equivalence checker proved each split unit's netlist equal to the unsplit one (see Module splits)
+and neither has been laid out again. The other units' rows and the gate-level runs are those of the earlier closure.
 
 Synthesis of the full default build, by ``make synth`` at the slow corner (slack by the layout estimate):
 
@@ -241,14 +239,25 @@ Synthesis of the full default build, by ``make synth`` at the slow corner (slack
      - 201,543
      - 1,176,091.7
      - A stage of the update pipeline in bank 3 (``u_bank.p1_op[500]`` to ``p2[127]``)
+   * - ``sng_top`` with the retimed fan-out engine, leg state and resolver, and the split units
+     - 8.5
+     - 1,025,887
+     - 203,111
+     - 1,173,859.8
+     - A stage of the update pipeline in bank 0 (``u_bank.p1_op[500]`` to ``p2[127]``)
 
 The first row is the release 1.0 sign-off and the second an earlier run of ``make synth`` on the RTL with memory
-protection alone. The last row is the run on the final RTL. It holds 216 ``fakeram7_256x256``, 256 ``fakeram_256x64`` and 1,112
-``fakeregfile_64x64``, the same macros as the second, because the basis code word fits the leg configuration's
-column.
+protection alone. The third row is the closure of futures legs, where a run on nearly the same RTL met by 0.4 ps on a
+path of the leg pipeline. The last row is the run on the current RTL (6 minutes with 4 threads). A run on the same
+RTL before the scrubber and register block were split met by 33.0 ps, on the same bank stage in bank 1 (1,024,262
+cells), and there the leg pipeline's worst path, from its read stage into its write stage, met by 36.3 ps. The
+accumulator bank has not changed since the closure of futures legs, so the bank stage's slack moves between 8.5 ps
+and 33.0 ps from run to run with the rest of the design. The last two rows hold 216 ``fakeram7_256x256``, 256
+``fakeram_256x64`` and 1,112 ``fakeregfile_64x64``, the same macros as the second, because the basis code word fits
+the leg configuration's column.
 
 Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
-has no margin. The leg state meets its layout by 65.0 ps.
+has no margin.
 
 Synthesis of each unit as it is laid out, by the synthesis step of ``make pnr`` at the slow corner (slack by the
 layout estimate):
@@ -282,15 +291,15 @@ layout estimate):
      - 24,739.0
      - ``u_lookup.u_update.use_fixed_q`` to ``u_lookup.g_way[0].u_ram.g_macro.g_row[0].g_col[0].u_tile/wen_in``
    * - ``sng_leg_state``
-     - 0.6
-     - 46,088
-     - 61,558.2
-     - ``u_leg_state.u_pipe.s1_q[429]`` to ``u_leg_state.u_pipe.s2_q[626]``
+     - 23.9
+     - 45,750
+     - 61,540.3
+     - ``ctl.slot_state[13]`` to ``rec_in_ready``
    * - ``sng_fanout``
-     - 3.7
-     - 39,616
-     - 116,240.2
-     - ``u_fanout.row_data_q[0]`` to ``u_fanout.g_port[0].u_port.u_mul_bid.low_high_q[32]``
+     - 5.6
+     - 42,841
+     - 116,408.2
+     - ``u_fanout.row_data_q[84]`` to ``u_fanout.g_port[1].u_port.u_mul_bid.low_high_q[31]``
    * - ``sng_xbar`` at the layout size
      - 414.1
      - 40,224
@@ -302,28 +311,33 @@ layout estimate):
      - 7,522.7
      - ``u_bank.p1_op[496]`` to ``u_bank.p2[128]``
    * - ``sng_resolver``
-     - 3.6
-     - 164,660
-     - 52,133.6
-     - ``ctl.slot_state[2]`` to ``u_resolver.blocked_backlog[15]``
+     - 111.6
+     - 137,825
+     - 49,346.6
+     - ``u_queue.g_ram.stage_valid_q[0]`` to ``head_valid`` in a lane
    * - ``sng_scrubber``
-     - 33.9
-     - 58,188
-     - 206,241.4
-     - ``u_scrubber.g_set[1].u_list.rd_data[7]`` to ``host.rsp[28]``
+     - 5.8
+     - 57,385
+     - 206,217.1
+     - ``u_scrubber.u_dot.u_bid_mul.upper_q[16]`` to ``u_scrubber.u_dot.u_bid_mul.p[64]``
    * - ``sng_nav_pub``
      - 4.8
      - 12,780
      - 1,861.4
      - ``u_nav_pub.emit_q[0]`` to ``u_nav_pub.low_bid_q[39]``
    * - ``sng_regs``
-     - 92.9
-     - 43,299
-     - 5,546.8
-     - ``rst_n`` to ``u_regs.ecc_count[345]``
+     - 0.7
+     - 43,394
+     - 5,544.6
+     - ``rst_n`` to ``s_axil_wready``
+
+The rows of the scrubber and the register block come from ``make synth-unit`` on their split RTL. The register
+block's worst path is the mask of ``s_axil_wready`` by ``rst_n``, which met by 120.1 ps before the split, and the
+equivalence proof of the split shows that only the reset tree that synthesis builds has changed. The scrubber's is
+inside the multiplier of its dot product, which the split did not touch.
 
 Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine by ``make pnr-unit`` and
-``make eq-unit`` at 45%):
+``make eq-unit``):
 
 .. list-table::
    :header-rows: 1
@@ -364,17 +378,17 @@ Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine
      - 0
      - proved
    * - ``sng_leg_state``
-     - 65.0
-     - 24.4
-     - 97,301 and 130
-     - 0 of 80,538
+     - 9.4
+     - 24.2
+     - 94,362 and 130
+     - 0 of 78,318
      - 0
      - proved
    * - ``sng_fanout``
-     - 249.2
-     - 18.2
-     - 91,107 and 40
-     - 0 of 84,048
+     - 307.0
+     - 13.5
+     - 106,277 and 40
+     - 0 of 83,539
      - 0
      - proved
    * - ``sng_xbar`` at the layout size
@@ -392,10 +406,10 @@ Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine
      - 0
      - proved
    * - ``sng_resolver``
-     - 305.7
-     - 21.3
-     - 226,021 and 40
-     - 0 of 218,836
+     - 626.0
+     - 18.0
+     - 206,992 and 40
+     - 0 of 199,826
      - 0
      - proved
    * - ``sng_scrubber``
@@ -452,13 +466,13 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - none
      - no path from an input to an output
    * - ``sng_leg_state``
-     - 65.0
-     - 539.7
-     - ``ctl.slot_state[3]`` to ``rec_in_ready``
+     - 9.4
+     - 504.6
+     - ``ctl.slot_state[5]`` to ``host.req_ready``
    * - ``sng_fanout``
-     - 623.6
-     - 830.8
-     - ``host.req_valid`` to ``host.req_ready``
+     - 811.5
+     - 918.4
+     - ``ctl.sweep_token[0]`` to ``drain.sweep_token[0]``
    * - ``sng_xbar``
      - none
      - none
@@ -468,9 +482,9 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - 834.2
      - ``eval_out_ready`` to ``fix_done_valid``
    * - ``sng_resolver``
-     - 321.2
-     - 687.9
-     - ``host.req[206]`` to ``eval_in_ready[5]``
+     - 626.0
+     - 833.7
+     - ``host.req[202]`` to ``eval_in_ready[7]``
    * - ``sng_scrubber``
      - 507.2
      - 756.9
@@ -485,20 +499,26 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - ``rst_n`` to ``s_axil_awready``
 
 Nine units keep such a path, and all of them meet timing with it. In the parser, the tracker, the scrubber and the
-register block it is the mask of a ready or valid output by ``rst_n``, which closes a port in the cycle that the
-reset is asserted. The frame controller keeps a slot whose take report is pending out of its offers within the
-cycle. The leg state's host ready follows the slot states, because a basis write waits for its leg, and this path is
-the unit's worst at the slow corner. The fan-out engine's host ready follows its request valid, the accumulator
-bank's check answer follows its evaluation ready, and the resolver's evaluation ready follows the host request.
+register block it is the mask of a ready or valid output by ``rst_n``, which closes a port in the cycle that the reset
+is asserted. The frame controller keeps a slot whose take report is pending out of its offers within the cycle. The
+leg state's host ready follows the slot states, because a basis write waits for its leg, and this path is the unit's
+worst at the slow corner. The fan-out engine's sweep token passes from its input to its output, the accumulator bank's
+check answer follows its evaluation ready, and the resolver's evaluation ready follows the host request.
 
-At the core utilization of 25%, the fan-out engine missed setup by 345.1 ps at the slow corner, with every net routed,
-no router DRC violation and hold met by 19.8 ps (107,679 standard cells in a core of 471,248 um2). Its 40 list tiles
-take over 90% of its cell area and set the size of its core, and the nets to the tiles crossed the core through chains
-of repeaters. The worst path ran from ``host.req_valid`` through the list port's grant, which also chooses between the
-host's word and the patrol's write-back, to the write data of a tile. A path from the list wrapper's row register
-through the read multiplexer and the error correction to ``row_data_q`` missed by 236.8 ps. Both paths came with
-memory protection. At 45% the core is 261,841 um2, and the layout meets setup by 249.2 ps and hold by 18.2 ps. Only
-the fan-out engine takes 45%, and the figures of the other units are from the layout at 25%.
+The fan-out engine is laid out at the core utilization of every other unit (25%). Its 40 list tiles take over 90%
+of its cell area and set the size of its core, and the nets to the tiles cross the core through chains of repeaters.
+In the layout before the change it missed setup by 345.1 ps, from ``host.req_valid`` through the list port's grant,
+which also chose between the host's word and the patrol's write-back, to the write data of a tile, and by 236.8 ps
+from the list wrapper's row register through the read multiplexer and the error correction to ``row_data_q``. It
+was then laid out at 45% as a stopgap. The engine now decides the list port's owner a cycle ahead, so that the tile
+enables, address and write data come from registers, and the row select is settled before the read returns. At 25%
+it meets setup by 307.0 ps (inside a multiplier) and hold by 13.5 ps, every path into the tiles meets by 947.1 ps
+and the path into ``row_data_q`` by 628.7 ps. A check of each row on the read itself, tried first, missed by
+1,136 ps on the path from the tile select through the decoder, and was dropped.
+
+The leg state meets setup by 9.4 ps, on its path from ``ctl.slot_state`` to ``host.req_ready``, where it met by
+65.0 ps before its read stage was retimed. Its register paths meet by more, and the unit alone meets by 23.9 ps in
+synthesis on the same kind of port path. The resolver meets setup by 626.0 ps.
 
 The fan-out engine registers each membership list row next to its multipliers, which take two stages in place of
 three, so a walk still takes 5 cycles to become an update. Its clock tree reaches a tile clock pin at 289.0 ps and
@@ -526,6 +546,36 @@ the lanes open 5,120 cycles after it, because memory protection doubled the init
 trigger on each of its four ticks, as on the RTL, in 11,388 cycles and 322 s of simulation on the shared machine.
 Every trigger, NAV beat, counter and basket was checked against the model (8 triggers, 145 counters, 2 baskets).
 
+Module splits
+-------------
+
+The scrubber and the register block were each split into a parent that keeps the unit's ports and submodules of one
+file each. The equivalence checker proved each split without a change of behaviour, with every memory macro compared
+at its pins and the registers free at power-up (mode ``replace``), and with no latitude for an x of the reference
+(``EQ_GOLDEN_X=free``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Make target
+     - Proved
+     - Not proved
+   * - ``sng_scrubber``
+     - ``make eq-runs`` with ``EQ_RENAME_SCOPE=u_scrubber``
+     - The netlist of the old RTL against the new RTL, and the netlist of the new RTL against the old, in the default
+       and the lean build
+     - The same without renaming the netlist's instances after the other run, which was undecided after 1,800 s
+   * - ``sng_regs``
+     - ``make eq-rtl EQ_OLD=00ac52f EQ_RENAME=syn/units/sng_regs_split.names``
+     - The netlist of the old RTL against the new RTL, in the default and the lean build
+     - The other direction, undecided after 1,800 s, and both directions without the name pairs, undecided after
+       2,700 s
+
+In both units the old or new RTL is seen through its synthesized netlist on one side, so that side rests on
+synthesis. A name pair or a rename only guides the checker in pairing registers, and a wrong one cannot make a proof
+pass.
+
 What was not run
 ----------------
 
@@ -533,6 +583,7 @@ The layout of the whole design was not run, because it is far past 40,000 cells,
 in layout is not known. A path that crosses units is timed in layout only in parts, against the port delays of each
 unit, and as a whole only in ``make synth``.
 
-On the final RTL, ``make gate-top`` ran ``LatencyTest`` only, and ``make gate-reset GATE_UNIT=sng_fanout`` was not
-run. The status that ``make -j2 pnr`` recorded for the fan-out engine is its failure at 25%, because the layout at
-45% was run with ``make pnr-unit`` and ``make eq-unit`` and not through ``make pnr``.
+``make gate-reset`` and ``make gate-top`` were not run on the netlist of the current RTL. Their figures are from the
+closure of futures legs. ``make gate-reset GATE_UNIT=sng_fanout`` passed on the fan-out engine's netlist after its
+change. The scrubber and the register block have not been laid out since their split, and the other units whose RTL
+did not change were not laid out again. ``make pnr`` was not run for every unit in one pass on the current RTL.
