@@ -52,6 +52,11 @@ Missed targets and checks not run
   command that timed out.
 - Since the list port is decided a cycle ahead, the fan-out engine keeps one row fewer in flight under crossbar
   backpressure, and a host command may wait one cycle longer for its turn.
+- ``rtl/sng_fanout.sv`` holds about 658 lines of logic since its list port is decided a cycle ahead, past the house
+  limit of about 600. It has not been split yet. Its list port, init sweep and patrol form the natural seam.
+- The accumulator bank's update stage (``u_bank.p1_op`` to ``p2``) is now the worst path of ``make synth`` (8.5 ps,
+  and 33.0 ps in a run on nearly the same RTL). The bank has not changed since futures legs, and it was not
+  restructured in this revision.
 - A basis write that waits for its leg in the speculation buffer holds every later record of its slice, not only
   those of its own leg, so that no record can pass it. While it waits, a tick of another leg of that slice waits too,
   and the tick-to-trigger figure holds only for a slice without a waiting basis write. The wait ends with the verdict
