@@ -89,7 +89,7 @@ Missed targets and checks not run
   the take report above) is timed only in parts against the port delays.
 - A layout's slack moves by up to 25 ps when only the hold margin changes (the tracker from 23.1 ps to -1.5 ps, the
   scrubber's hold from 12.9 ps to -6.5 ps, in earlier layouts), so a unit whose slack is under that can miss in a
-  later layout. In the layouts of the current RTL the scrubber meets hold by 10.6 ps and the tracker by 14.3 ps, and
+  later layout. In the layouts of the current RTL the scrubber meets hold by 6.1 ps and the tracker by 14.3 ps, and
   the leg state meets setup by 9.4 ps.
 - The fan-out engine's clock reaches its 40 list tile pins 300 to 500 ps before its registers at the slow corner
   (289.0 ps against 783.2 ps at a register in an earlier layout at 25%), so paths into the tiles lose that time. With

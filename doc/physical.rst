@@ -205,10 +205,10 @@ the fan-out engine, which now decides its list port a cycle ahead, the leg state
 lookup, leg compares and price checks from registers, and the resolver, whose lanes select the arming row before the
 slot states reach it. Their rows below come from ``make pnr PNR_UNITS="sng_leg_state sng_resolver"`` (11.5 minutes
 for both, side by side) and from ``make pnr-unit UNIT=sng_fanout`` and ``make eq-unit UNIT=sng_fanout`` on that RTL.
-The scrubber and the register block were split into submodules with their ports and behaviour unchanged. Their
-synthesis rows come from ``make synth-unit`` on the split RTL, and their layout rows are those of the RTL before the
-split, because the equivalence checker proved each split unit's netlist equal to the unsplit one (see Module splits)
-and neither has been laid out again. The other units' rows and the gate-level runs are those of the earlier closure.
+The scrubber and the register block were split into submodules with their ports and behaviour unchanged (see
+Module splits), and their rows come from ``make pnr PNR_UNITS="sng_regs sng_scrubber" PNR_CORES=2`` on the split
+RTL. ``make gate-reset`` and ``make gate-top`` ran on the netlist of ``make synth`` of the current RTL. The other
+units' rows are those of the earlier closure.
 
 Synthesis of the full default build, by ``make synth`` at the slow corner (slack by the layout estimate):
 
@@ -331,8 +331,7 @@ layout estimate):
      - 5,544.6
      - ``rst_n`` to ``s_axil_wready``
 
-The rows of the scrubber and the register block come from ``make synth-unit`` on their split RTL. The register
-block's worst path is the mask of ``s_axil_wready`` by ``rst_n``, which met by 120.1 ps before the split, and the
+The register block's worst path is the mask of ``s_axil_wready`` by ``rst_n``, which met by 120.1 ps before the split, and the
 equivalence proof of the split shows that only the reset tree that synthesis builds has changed. The scrubber's is
 inside the multiplier of its dot product, which the split did not touch.
 
@@ -413,10 +412,10 @@ Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine
      - 0
      - proved
    * - ``sng_scrubber``
-     - 258.8
-     - 10.6
-     - 172,322 and 264
-     - 0 of 112,321
+     - 441.5
+     - 6.1
+     - 171,811 and 264
+     - 0 of 110,336
      - 0
      - proved
    * - ``sng_nav_pub``
@@ -427,18 +426,18 @@ Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine
      - 0
      - proved
    * - ``sng_regs``
-     - 880.6
-     - 21.0
-     - 55,687 and 0
-     - 0 of 59,033
+     - 786.4
+     - 24.6
+     - 55,255 and 0
+     - 0 of 58,600
      - 0
      - proved
 
 The slacks are the worst over both corners. In every unit the worst setup path is at the slow corner and the worst
 hold path at the fast corner. The cell counts include the tap cells, the port buffers and the hold buffers and leave
-out the fill cells. Every unit passes. The scrubber has 9 pins over the slew limit and the fan-out engine has one,
-and no other unit has any pin over the slew or capacitance limit. The scrubber meets hold by 10.6 ps, at one of its
-list tiles, and the A/B tracker by 14.3 ps, the thinnest margins of the run.
+out the fill cells. Every unit passes. The fan-out engine has 22 pins over the slew limit, and no other unit of the
+current layouts has any pin over the slew or capacitance limit. The scrubber meets hold by 6.1 ps, the leg state
+setup by 9.4 ps and the A/B tracker hold by 14.3 ps, the thinnest margins.
 
 Paths from an input port to an output port, by the same run, worst setup path of each unit at each corner:
 
@@ -486,17 +485,17 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - 833.7
      - ``host.req[202]`` to ``eval_in_ready[7]``
    * - ``sng_scrubber``
-     - 507.2
-     - 756.9
-     - ``rst_n`` to ``fix_req_valid[7]``
+     - 617.3
+     - 802.1
+     - ``rst_n`` to ``fix_req_valid[3]``
    * - ``sng_nav_pub``
      - none
      - none
      - no path from an input to an output
    * - ``sng_regs``
-     - 880.6
-     - 948.4
-     - ``rst_n`` to ``s_axil_awready``
+     - 786.4
+     - 901.6
+     - ``rst_n`` to ``s_axil_arready``
 
 Nine units keep such a path, and all of them meet timing with it. In the parser, the tracker, the scrubber and the
 register block it is the mask of a ready or valid output by ``rst_n``, which closes a port in the cycle that the reset
@@ -533,18 +532,20 @@ is unchanged. The tracker meets setup by 94.9 ps in this run, and its only path 
 reset mask of its ready signals.
 
 The scrubber had missed setup by 11,169.8 ps with its list tiles driven across the die in one cycle. With the
-registered tree of ``sng_ram_1rw_tree`` its list tiles meet timing, and hold by 10.6 ps in this run.
+registered tree of ``sng_ram_1rw_tree`` its list tiles meet timing, and hold by 6.1 ps in the layout of the split
+RTL.
 
 The equivalence checks of the parser, the frame controller, the symbol lookup, the crossbar, the accumulator bank,
 the resolver, the scrubber, the NAV publisher and the register block let an x of the reference take any value,
 because the reference findings name an x constant there (in the symbol lookup, its ``unique case`` statements). The
 references of the tracker, the leg state and the fan-out engine hold no x.
 
-``make gate-reset`` passes on the full netlist of this run: every control output is known at the end of reset, and
-the lanes open 5,120 cycles after it, because memory protection doubled the init sweep (2,560 cycles in release
-1.0). It took 137 s. ``make gate-top`` passes on the same netlist: ``LatencyTest`` measured 26 cycles from tick to
-trigger on each of its four ticks, as on the RTL, in 11,388 cycles and 322 s of simulation on the shared machine.
-Every trigger, NAV beat, counter and basket was checked against the model (8 triggers, 145 counters, 2 baskets).
+``make gate-reset`` passes on the full netlist of the current RTL: every control output is known at the end of
+reset, and the lanes open 5,120 cycles after it, because memory protection doubled the init sweep (2,560 cycles in
+release 1.0). ``make gate-top`` passes on the same netlist: ``LatencyTest`` measured 26 cycles from tick to trigger
+on each of its four ticks, as on the RTL, in 11,388 cycles and 117 s of simulation. Every trigger, NAV beat, counter
+and basket was checked against the model. ``make gate-reset GATE_UNIT=sng_fanout`` also passes on the fan-out
+engine's netlist after its change.
 
 Module splits
 -------------
@@ -583,7 +584,5 @@ The layout of the whole design was not run, because it is far past 40,000 cells,
 in layout is not known. A path that crosses units is timed in layout only in parts, against the port delays of each
 unit, and as a whole only in ``make synth``.
 
-``make gate-reset`` and ``make gate-top`` were not run on the netlist of the current RTL. Their figures are from the
-closure of futures legs. ``make gate-reset GATE_UNIT=sng_fanout`` passed on the fan-out engine's netlist after its
-change. The scrubber and the register block have not been laid out since their split, and the other units whose RTL
-did not change were not laid out again. ``make pnr`` was not run for every unit in one pass on the current RTL.
+``make gate-top`` ran ``LatencyTest`` only. The units whose RTL did not change since the closure of futures legs
+were not laid out again, so ``make pnr`` was not run for every unit in one pass on the current RTL.
