@@ -331,9 +331,9 @@ layout estimate):
      - 5,544.6
      - ``rst_n`` to ``s_axil_wready``
 
-The register block's worst path is the mask of ``s_axil_wready`` by ``rst_n``, which met by 120.1 ps before the split, and the
-equivalence proof of the split shows that only the reset tree that synthesis builds has changed. The scrubber's is
-inside the multiplier of its dot product, which the split did not touch.
+The register block's worst path is the mask of ``s_axil_wready`` by ``rst_n``, which met by 120.1 ps before the split,
+and the equivalence proof of the split shows that only the reset tree that synthesis builds has changed. The
+scrubber's is inside the multiplier of its dot product, which the split did not touch.
 
 Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine by ``make pnr-unit`` and
 ``make eq-unit``):
