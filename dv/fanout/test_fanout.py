@@ -533,6 +533,21 @@ async def keep_walking(env, rng, pointers, legs=3):
         await RisingEdge(env.dut.clk)
 
 
+async def patrol_read_of(env, dut, set_index, target):
+    """Run the patrol at full pace until it reads the given row, then stop it, and return the cycle of the read."""
+    dut.patrol_interval.value = 1
+    for _ in range(200_000):
+        await RisingEdge(dut.clk)
+        if (dut.patrol_grant.value == 1 and dut.patrol_write.value == 0 and dut.patrol_set.value == set_index
+                and dut.patrol_row.value.to_unsigned() == target):
+            break
+    else:
+        raise Watchdog("patrol never read the row")
+    read_at = env.cycle
+    dut.patrol_interval.value = 0
+    return read_at
+
+
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_writeback_after_host_write(dut):
     """A host write to the other half of a row between the patrol's read and its write-back keeps the host's data."""
@@ -548,16 +563,7 @@ async def test_writeback_after_host_write(dut):
         new = [old[0], random_entry(rng, 1000 + attempt)]
         env.clear()
         load = cocotb.start_soon(keep_walking(env, rng, pointers)) if loaded else None
-        dut.patrol_interval.value = 1
-        for _ in range(200_000):
-            await RisingEdge(dut.clk)
-            if (dut.patrol_grant.value == 1 and dut.patrol_write.value == 0 and dut.patrol_set.value == set_index
-                    and dut.patrol_row.value.to_unsigned() == target):
-                break
-        else:
-            raise Watchdog("patrol never read the row")
-        read_at = env.cycle
-        dut.patrol_interval.value = 0
+        read_at = await patrol_read_of(env, dut, set_index, target)
         rsp = await env.host(HOST_WRITE, TBL_LIST0 + set_index, target, host_row(*new))
         env.memory.write(set_index, target, host_row(*new))
         dut._log.info("patrol read row %d at cycle %d, host write taken at %d%s", target, read_at, rsp["taken"],
@@ -776,16 +782,7 @@ async def test_port_contention(dut):
         env.clear()
         contention.clear()
         load = cocotb.start_soon(keep_walking(env, rng, pointers))
-        dut.patrol_interval.value = 1
-        for _ in range(200_000):
-            await RisingEdge(dut.clk)
-            if (dut.patrol_grant.value == 1 and dut.patrol_write.value == 0 and dut.patrol_set.value == set_index
-                    and dut.patrol_row.value.to_unsigned() == target):
-                break
-        else:
-            raise Watchdog("patrol never read the row")
-        read_at = env.cycle
-        dut.patrol_interval.value = 0
+        read_at = await patrol_read_of(env, dut, set_index, target)
         rsp = await env.host(HOST_WRITE, TBL_LIST0 + set_index, other, host_row(*new))
         env.memory.write(set_index, other, host_row(*new))
         await env.cycles(2 * PATROL_WAIT)
