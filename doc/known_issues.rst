@@ -98,13 +98,11 @@ Missed targets and checks not run
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
-- ``.ci/run`` on a clean clone of the current RTL took 31 minutes 51 seconds on 8 cores, against the aim of half an
-  hour (46 minutes 26 seconds before this revision, 55 minutes on the RTL with memory protection alone). The work
-  shrank because the models are built ahead of their benches on every free job slot and share the compiled Verilator
-  runtime through ccache, lint runs beside the other stages, a mutant's bench stops at its first failure, and the
-  top-level testbench drives its clock from the simulator and reads its output streams once per beat. Its longest
-  chain is still a Verilator build of the top level (473 s to 560 s for each of its three models) followed by the
-  long top-level benches under coverage, which spend three quarters of their time in the model (see the next entry).
+- ``.ci/run`` on a clean clone of the current revision took 22 minutes 4 seconds on 8 cores with no other work, inside
+  the aim of half an hour, and 31 minutes 51 seconds on the revision before while other work ran during its first
+  minutes. The margin depends on the machine being free. Its longest chain is a Verilator build of the top level
+  (322 s to 560 s for each of its three models in these two runs) followed by the long top-level benches under
+  coverage, which spend three quarters of their time in the model (see the next entry).
 - Under Verilator with coverage a top-level bench takes about twice the CPU time that it takes on the project's
   simulator (``top_kill``: 219 s against 109 s), and three quarters of it is spent in the model. About 40% goes to the
   model's input-combinational functions, which it evaluates again at every step because ``--public-flat-rw`` lets VPI
