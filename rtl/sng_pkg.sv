@@ -36,7 +36,7 @@ package sng_pkg;
   localparam int unsigned TRIG_FIFO_DEPTH = 128;
   localparam int unsigned CUCKOO_BUCKETS = 1024;
   localparam int unsigned BUCKET_W = 10;
-  localparam int unsigned LIST_ROWS = 5120;
+  localparam int unsigned LIST_ROWS = 6144;
   localparam int unsigned LIST_ROW_W = 13;
   localparam int unsigned LIST_LEN_W = 11;
   localparam int unsigned INDIRECT_ENTRIES = 256;
@@ -62,6 +62,18 @@ package sng_pkg;
   localparam int unsigned PASS_W = 4;
   localparam int unsigned THRESH_W = 64;
   localparam int unsigned TIME_W = 16;
+
+  // Currency groups: group 0 is the dollar group, groups 1 to 7 are each bound to one FX leg
+  localparam int unsigned FX_GROUPS = 8;
+  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned DOLLAR_GROUP = 0;
+  // Rates are in units of 10^-8 dollar, so the dollar group's rate is exactly 10^8
+  localparam int unsigned RATE_SCALE = 100_000_000;
+  localparam logic signed [PRICE_W-1:0] RATE_ONE = PRICE_W'(RATE_SCALE);
+  // A converted group value is a group value times a rate, in units of 10^-12 dollar
+  localparam int unsigned CONV_W = 112;
+  // Converted basket values Vbid and Vask, and the scaled ETF and threshold terms they are compared with
+  localparam int unsigned VALUE_W = 128;
 
   // Record format: 32 bytes, big-endian on the wire
   localparam int unsigned REC_BYTES = 32;
@@ -210,12 +222,20 @@ package sng_pkg;
     mark_t                     mark;
   } walk_t;
 
-  // Membership list entry and row
+  // Membership list entry and row. An FX entry sets its group's rates, and is critical and adds no coverage, as the
+  // ETF entry does. Kind 3 is never stored.
+  typedef enum logic [1:0] {
+    ENTRY_NORMAL = 2'd0,
+    ENTRY_ETF    = 2'd1,
+    ENTRY_FX     = 2'd2
+  } entry_kind_e;
+
   typedef struct packed {
+    logic [GROUP_W-1:0]         group;
     logic [BASKET_W-1:0]        basket;
     logic signed [WEIGHT_W-1:0] weight;
     logic                       critical;
-    logic                       etf;
+    entry_kind_e                kind;
   } list_entry_t;
 
   localparam int unsigned LIST_ENTRY_W = $bits(list_entry_t);
@@ -232,10 +252,13 @@ package sng_pkg;
     UPD_BASIS  = 3'd4
   } upd_kind_e;
 
+  // An ETF or FX update carries its new prices or rates in the raw fields, and the scaled ETF prices in the
+  // products
   typedef struct packed {
     upd_kind_e                     kind;
     logic [BASKET_W-1:0]           basket;
-    logic                          etf;
+    entry_kind_e                   entry;
+    logic [GROUP_W-1:0]            group;
     logic signed [PROD_W-1:0]      prod_bid;
     logic signed [PROD_W-1:0]      prod_ask;
     logic signed [PRICE_W-1:0]     raw_bid;
@@ -247,14 +270,29 @@ package sng_pkg;
     mark_t                         mark;
   } upd_t;
 
-  // Bank to resolver, one per applied update
+  // Values of one currency group of a basket, carry-save, and its rates. The dollar group's rates read as RATE_ONE.
+  typedef struct packed {
+    logic [ACC_W-1:0]          bid_sum;
+    logic [ACC_W-1:0]          bid_carry;
+    logic [ACC_W-1:0]          ask_sum;
+    logic [ACC_W-1:0]          ask_carry;
+    logic signed [PRICE_W-1:0] rate_bid;
+    logic signed [PRICE_W-1:0] rate_ask;
+  } group_row_t;
+
+  localparam int unsigned GROUP_ROW_W = $bits(group_row_t);
+
+  // Bank to resolver, one per applied update and one per group that a pass check or a host write changed.
+  // Refresh-only evaluations update the resolver's product cache and neither fire nor change arming; a change of
+  // several groups sends all but its last evaluation that way. Clear-groups sets every other group's cached value
+  // to 0 (host row write).
   typedef struct packed {
     upd_kind_e                  kind;
     logic [BASKET_W-1:0]        basket;
-    logic [ACC_W-1:0]           nav_bid_sum;
-    logic [ACC_W-1:0]           nav_bid_carry;
-    logic [ACC_W-1:0]           nav_ask_sum;
-    logic [ACC_W-1:0]           nav_ask_carry;
+    logic [GROUP_W-1:0]         group;
+    logic                       refresh_only;
+    logic                       clear_groups;
+    group_row_t                 values;
     logic signed [SCALED_W-1:0] etf_scaled_bid;
     logic signed [SCALED_W-1:0] etf_scaled_ask;
     logic signed [PRICE_W-1:0]  etf_raw_bid;
@@ -290,14 +328,15 @@ package sng_pkg;
 
   localparam int unsigned TRIG_W = $bits(trig_msg_t);
 
+  // Vbid and Vask are the converted basket values in units of 10^-12 dollar, sign-extended
   typedef struct packed {
-    logic [5:0]          reserved_basket;
-    logic [BASKET_W-1:0] basket;
-    logic [15:0]         flags;
-    logic [COV_W-1:0]    coverage;
-    logic [15:0]         reserved;
-    logic [ACC_W-1:0]    nav_bid;
-    logic [ACC_W-1:0]    nav_ask;
+    logic [5:0]                 reserved_basket;
+    logic [BASKET_W-1:0]        basket;
+    logic [15:0]                flags;
+    logic [COV_W-1:0]           coverage;
+    logic [47:0]                reserved;
+    logic signed [VALUE_W-1:0]  v_bid;
+    logic signed [VALUE_W-1:0]  v_ask;
   } nav_msg_t;
 
   localparam int unsigned NAV_W = $bits(nav_msg_t);
@@ -390,15 +429,16 @@ package sng_pkg;
     logic [COV_W-1:0]           coverage_threshold;
   } basket_cfg_t;
 
-  localparam int unsigned SCRUB_ENTRIES = 32768;
-  localparam int unsigned SCRUB_ADDR_W = 15;
+  localparam int unsigned SCRUB_ENTRIES = 40960;
+  localparam int unsigned SCRUB_ADDR_W = 16;
   localparam int unsigned SCRUB_LEN_W = 14;
 
   typedef struct packed {
+    logic [GROUP_W-1:0]         group;
     logic [GLEG_W-1:0]          leg;
     logic signed [WEIGHT_W-1:0] weight;
     logic                       critical;
-    logic                       etf;
+    entry_kind_e                kind;
   } scrub_entry_t;
 
   typedef struct packed {
@@ -427,12 +467,8 @@ package sng_pkg;
     logic [15:0]            publish_interval;
   } cfg_t;
 
-  // Row of an accumulator bank
+  // Row of an accumulator bank. The NAV values of every group sit in the bank's group memory.
   typedef struct packed {
-    logic [ACC_W-1:0]                 nav_bid_sum;
-    logic [ACC_W-1:0]                 nav_bid_carry;
-    logic [ACC_W-1:0]                 nav_ask_sum;
-    logic [ACC_W-1:0]                 nav_ask_carry;
     logic signed [SCALED_W-1:0]       etf_scaled_bid;
     logic signed [SCALED_W-1:0]       etf_scaled_ask;
     logic signed [PRICE_W-1:0]        etf_raw_bid;
@@ -448,9 +484,11 @@ package sng_pkg;
     BG_INIT = 1'b1
   } bg_op_e;
 
+  // A read returns the row and one group's values and rates
   typedef struct packed {
     bg_op_e                   op;
     logic [ROW_W-1:0]         row;
+    logic [GROUP_W-1:0]       group;
     logic signed [CASH_W-1:0] cash;
     logic signed [CRIT_W-1:0] bad_critical;
     logic                     rebuilding;
@@ -458,6 +496,7 @@ package sng_pkg;
 
   typedef struct packed {
     acc_row_t         row;
+    group_row_t       group;
     logic [SLOTS-1:0] slot_mask;
     logic             rebuilding;
   } bg_rsp_t;
@@ -469,15 +508,22 @@ package sng_pkg;
     FIX_ABORT = 2'd2
   } fix_op_e;
 
+  // Recomputed values and rates of one group
+  typedef struct packed {
+    logic [ACC_W-1:0]          nav_bid;
+    logic [ACC_W-1:0]          nav_ask;
+    logic signed [PRICE_W-1:0] rate_bid;
+    logic signed [PRICE_W-1:0] rate_ask;
+  } fix_group_t;
+
   // FIX_OPEN names the pass basket, clears the capture row and, for a swap, sets rebuilding.
-  // FIX_CHECK carries the recomputed row, which the bank compares with its row plus the capture row.
+  // FIX_CHECK carries the recomputed row and groups, which the bank compares with its own plus the capture row.
   typedef struct packed {
     fix_op_e                          op;
     logic [BASKET_W-1:0]              basket;
     logic [PASS_W-1:0]                pass;
     logic                             swap;
-    logic [ACC_W-1:0]                 nav_bid;
-    logic [ACC_W-1:0]                 nav_ask;
+    fix_group_t [FX_GROUPS-1:0]       groups;
     logic [COV_W-1:0]                 coverage;
     logic signed [CRIT_W-1:0]         bad_critical;
     logic signed [SCALED_W-1:0]       etf_scaled_bid;
@@ -566,6 +612,7 @@ package sng_pkg;
     EV_SCRUB_RETRY,
     EV_SCRUB_SWAP,
     EV_SCRUB_ORDER,
+    EV_SCRUB_FX_LIST,
     EV_SCRUB_COUNT
   } scrub_event_e;
 
