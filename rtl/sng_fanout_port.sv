@@ -29,6 +29,8 @@ module sng_fanout_port
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
+  logic                          etf_entry;
+  logic                          fx_entry;
   logic signed [    DELTA_W-1:0] bid_operand;
   logic signed [    DELTA_W-1:0] ask_operand;
   logic signed [COV_DELTA_W-1:0] magnitude;
@@ -46,14 +48,18 @@ module sng_fanout_port
   logic                          push;
   logic                          pop;
 
-  // Pick the operands, swapping the deltas for a short leg
+  assign etf_entry = entry.kind == ENTRY_ETF;
+  assign fx_entry  = entry.kind == ENTRY_FX;
+
+  // Pick the operands, swapping the deltas for a short leg. An FX entry multiplies zero, because its rates travel
+  // in the raw fields and are never scaled.
   always_comb begin
     bid_operand = '0;
     ask_operand = '0;
-    if (entry.etf) begin
+    if (etf_entry) begin
       bid_operand = DELTA_W'(etf_bid);
       ask_operand = DELTA_W'(etf_ask);
-    end else if (kind != WALK_STATUS) begin
+    end else if (!fx_entry && kind != WALK_STATUS) begin
       if (entry.weight < 0) begin
         bid_operand = d_ask;
         ask_operand = d_bid;
@@ -88,7 +94,8 @@ module sng_fanout_port
   always_comb begin
     meta            = '0;
     meta.basket     = entry.basket;
-    meta.etf        = entry.etf;
+    meta.entry      = entry.kind;
+    meta.group      = entry.group;
     meta.order      = order;
     meta.slot_first = slot_first;
     meta.mark       = mark;
@@ -98,16 +105,16 @@ module sng_fanout_port
       WALK_BASIS:  meta.kind = UPD_BASIS;
       default:     meta.kind = UPD_TICK;
     endcase
-    if (entry.etf) begin
+    if (etf_entry || fx_entry) begin
       meta.raw_bid = etf_bid;
       meta.raw_ask = etf_ask;
     end
     if (fresh == FRESH_GAIN) begin
-      meta.cov  = entry.etf ? '0 : magnitude;
-      meta.crit = (entry.etf || entry.critical) ? -2'sd1 : 2'sd0;
+      meta.cov  = (etf_entry || fx_entry) ? '0 : magnitude;
+      meta.crit = (etf_entry || fx_entry || entry.critical) ? -2'sd1 : 2'sd0;
     end else if (fresh == FRESH_LOSS) begin
-      meta.cov  = entry.etf ? '0 : -magnitude;
-      meta.crit = (entry.etf || entry.critical) ? 2'sd1 : 2'sd0;
+      meta.cov  = (etf_entry || fx_entry) ? '0 : -magnitude;
+      meta.crit = (etf_entry || fx_entry || entry.critical) ? 2'sd1 : 2'sd0;
     end
   end
 

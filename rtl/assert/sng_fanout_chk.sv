@@ -25,7 +25,7 @@ module sng_fanout_chk
     // List memory and its readers
     input logic  [1:0]       ram_en,
     input logic  [1:0]       ram_we,
-    input logic  [12:0]      ram_addr,
+    input logic  [LIST_ROW_W-1:0] ram_addr,
     input logic              patrol_grant,
     input logic              patrol_write,
     input logic              patrol_force,
@@ -35,7 +35,7 @@ module sng_fanout_chk
     input logic  [1:0]       row_bad,
     input logic  [1:0]       row_report,
     input logic  [1:0]       row_lost,
-    input logic  [1:0][50:0] row_data,
+    input logic  [1:0][LIST_CODE_W-1:0] row_data,
     input logic  [1:0]       keep,
     input logic              read_valid,
     input logic              wait_valid,

@@ -69,20 +69,50 @@ module sng_fanout_cov
   c_patrol_clean :
   cover property (@(posedge clk) disable iff (!rst_n) patrol_checked && side_corrected == '0 && side_bad == '0);
 
-  // Basis walks: long, short and ETF entries, and both lists during a swap
+  logic [1:0] kept_normal;
+  logic [1:0] kept_etf;
+  logic [1:0] kept_fx;
+  logic [1:0] kept_foreign;
+  logic [1:0] kept_short;
+
+  // Classify the entries sent to the multipliers
+  for (genvar port = 0; port < 2; port++) begin : g_kept
+    assign kept_normal[port]  = keep[port] && entry[port].kind == ENTRY_NORMAL;
+    assign kept_etf[port]     = keep[port] && entry[port].kind == ENTRY_ETF;
+    assign kept_fx[port]      = keep[port] && entry[port].kind == ENTRY_FX;
+    assign kept_foreign[port] = kept_normal[port] && entry[port].group != GROUP_W'(DOLLAR_GROUP);
+    assign kept_short[port]   = kept_normal[port] && entry[port].weight[WEIGHT_W-1];
+  end
+
+  // Basis walks: long, short, ETF and FX entries, and both lists during a swap
   c_basis_long :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    row_kind == WALK_BASIS && ((keep[0] && !entry[0].etf && !entry[0].weight[WEIGHT_W-1])
-                            || (keep[1] && !entry[1].etf && !entry[1].weight[WEIGHT_W-1])));
+  cover property (@(posedge clk) disable iff (!rst_n) row_kind == WALK_BASIS && (kept_normal & ~kept_short) != '0);
 
   c_basis_short :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    row_kind == WALK_BASIS && ((keep[0] && !entry[0].etf && entry[0].weight[WEIGHT_W-1])
-                            || (keep[1] && !entry[1].etf && entry[1].weight[WEIGHT_W-1])));
+  cover property (@(posedge clk) disable iff (!rst_n) row_kind == WALK_BASIS && kept_short != '0);
 
   c_basis_etf :
+  cover property (@(posedge clk) disable iff (!rst_n) row_kind == WALK_BASIS && kept_etf != '0);
+
+  c_basis_fx :
+  cover property (@(posedge clk) disable iff (!rst_n) row_kind == WALK_BASIS && kept_fx != '0);
+
+  // FX entries on every kind of walk, and normal entries of foreign groups
+  c_fx_tick :
+  cover property (@(posedge clk) disable iff (!rst_n) row_kind == WALK_TICK && kept_fx != '0);
+
+  c_fx_undo :
+  cover property (@(posedge clk) disable iff (!rst_n) row_kind == WALK_UNDO && kept_fx != '0);
+
+  c_fx_status :
+  cover property (@(posedge clk) disable iff (!rst_n) row_kind == WALK_STATUS && kept_fx != '0);
+
+  c_fx_beside_normal :
   cover property (@(posedge clk) disable iff (!rst_n)
-    row_kind == WALK_BASIS && ((keep[0] && entry[0].etf) || (keep[1] && entry[1].etf)));
+    (kept_fx[0] && kept_normal[1]) || (kept_normal[0] && kept_fx[1]));
+
+  c_foreign_normal :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_foreign != '0);
 
   c_basis_both_lists :
   cover property (@(posedge clk) disable iff (!rst_n) second_list && walk_kind == WALK_BASIS);
