@@ -57,6 +57,7 @@ module sng_table_window
 
   localparam int unsigned BG_SETTLE_CYCLES = 8;
   localparam int unsigned BG_SETTLE_W = $clog2(BG_SETTLE_CYCLES);
+  localparam int unsigned BASKET_GROUP_LSB = BASKET_VIEW_LSB + BASKET_VIEW_W;
 
   typedef enum logic [2:0] {
     WINDOW_IDLE,
@@ -96,7 +97,25 @@ module sng_table_window
   logic          [  HOST_DATA_W-1:0] view_word;
   logic          [BASKET_VIEW_W-1:0] view;
   logic          [     BASKET_W-1:0] basket;
+  logic          [      GROUP_W-1:0] group;
   ecc_flip_t                         flip;
+  list_entry_t   [              1:0] list_word;
+  scrub_entry_t                      scrub_word;
+  logic          [              2:0] entry_ok;
+  logic                              entries_allowed;
+  logic                              legal;
+  logic                              unused;
+
+  // Check the kind and group of one entry. Kind 3 is never stored, an FX entry binds a foreign group and the ETF
+  // entry sits in the dollar group.
+  function automatic logic entry_allowed(input entry_kind_e kind, input logic [GROUP_W-1:0] entry_group);
+    unique case (kind)
+      ENTRY_NORMAL: return 1'b1;
+      ENTRY_ETF:    return entry_group == GROUP_W'(DOLLAR_GROUP);
+      ENTRY_FX:     return entry_group != GROUP_W'(DOLLAR_GROUP);
+      default:      return 1'b0;
+    endcase
+  endfunction
 
   // Route a command to its unit, or refuse it
   function automatic route_t route_command(input table_e table_sel, input host_op_e op,
@@ -130,7 +149,7 @@ module sng_table_window
       end
       TBL_BASKET_INIT: begin
         result.background = 1'b1;
-        result.legal = ((op == HOST_READ) && (32'(addr) < BASKETS * BASKET_VIEWS))
+        result.legal = ((op == HOST_READ) && (32'(addr) < BASKETS * BASKET_VIEWS * FX_GROUPS))
             || ((op == HOST_WRITE) && (32'(addr) < BASKETS));
       end
       TBL_SCRUB_LIST0, TBL_SCRUB_LIST1: begin
@@ -168,11 +187,35 @@ module sng_table_window
   end
 
   assign route = route_command(cmd_next.table_sel, cmd_next.op, cmd_next.slice, cmd_next.addr);
+
+  // Check the entries that a list or scrub list write would store
+  assign list_word  = data[2*LIST_ENTRY_W-1:0];
+  assign scrub_word = data[SCRUB_ENTRY_W-1:0];
+  assign entry_ok   = {
+    entry_allowed(scrub_word.kind, scrub_word.group),
+    entry_allowed(list_word[1].kind, list_word[1].group),
+    entry_allowed(list_word[0].kind, list_word[0].group)
+  };
+  assign unused = ^{list_word, scrub_word};
+
+  always_comb begin
+    entries_allowed = 1'b1;
+    if (cmd_next.op == HOST_WRITE) begin
+      unique case (cmd_next.table_sel)
+        TBL_LIST0, TBL_LIST1:             entries_allowed = entry_ok[1:0] == 2'b11;
+        TBL_SCRUB_LIST0, TBL_SCRUB_LIST1: entries_allowed = entry_ok[2];
+        default:                          entries_allowed = 1'b1;
+      endcase
+    end
+  end
+
+  // Refuse a forbidden entry in the window itself, as a command past the end of its table is refused
+  assign legal = route.legal && entries_allowed;
   assign busy = !init_done || (state != WINDOW_IDLE);
   assign accept = cmd_write && !busy;
 
   // Take an armed injection with the next write, insert or delete to its table
-  assign inject_used = accept && route.legal && inject_armed && (cmd_next.op != HOST_READ)
+  assign inject_used = accept && legal && inject_armed && (cmd_next.op != HOST_READ)
       && (cmd_next.table_sel == inject_table);
   assign timer_expired = (timer == TBL_TIMER_W'(TBL_TIMEOUT_CYCLES - 1));
 
@@ -232,13 +275,13 @@ module sng_table_window
       unique case (state)
         WINDOW_IDLE: begin
           if (accept) begin
-            error     <= !route.legal;
+            error     <= !legal;
             ignored   <= 1'b0;
             timeout   <= 1'b0;
             ecc_error <= 1'b0;
             timer     <= '0;
-            done    <= !route.legal;
-            if (route.legal) begin
+            done    <= !legal;
+            if (legal) begin
               state <= WINDOW_ANNOUNCE;
             end
           end
@@ -349,7 +392,7 @@ module sng_table_window
     if (!rst_n) begin
       note_valid <= 1'b0;
     end else begin
-      note_valid <= accept && route.legal;
+      note_valid <= accept && legal;
     end
   end
 
@@ -359,6 +402,7 @@ module sng_table_window
   // Bank background port
   assign basket = cmd.addr[BASKET_W-1:0];
   assign view = cmd.addr[BASKET_VIEW_LSB+:BASKET_VIEW_W];
+  assign group = cmd.addr[BASKET_GROUP_LSB+:GROUP_W];
   assign bg_req_valid = (state == WINDOW_BG_REQ) && !bg_answer_owed;
   assign bg_taken = bg_req_valid && bg_req_ready;
   assign bg_answer = (cmd.op == HOST_READ) && bg_rsp_valid && ((state == WINDOW_BG_RSP) || bg_taken);
@@ -366,16 +410,17 @@ module sng_table_window
   assign bg_req = '{
           op: (cmd.op == HOST_READ) ? BG_READ : BG_INIT,
           row: basket_row(basket),
+          group: group,
           cash: data[INIT_CASH_LSB+:CASH_W],
           bad_critical: data[INIT_BAD_CRITICAL_LSB+:CRIT_W],
           rebuilding: data[INIT_REBUILDING]
       };
 
-  // Views of a basket row
+  // Views of a basket row and one of its groups
   always_comb begin
     unique case (view)
-      2'd0: view_word = HOST_DATA_W'({bg_rsp.row.nav_bid_carry, bg_rsp.row.nav_bid_sum});
-      2'd1: view_word = HOST_DATA_W'({bg_rsp.row.nav_ask_carry, bg_rsp.row.nav_ask_sum});
+      2'd0: view_word = HOST_DATA_W'({bg_rsp.group.bid_carry, bg_rsp.group.bid_sum});
+      2'd1: view_word = HOST_DATA_W'({bg_rsp.group.ask_carry, bg_rsp.group.ask_sum});
       2'd2: begin
         view_word = {
           bg_rsp.row.bad_critical,
@@ -386,6 +431,9 @@ module sng_table_window
       end
       default: begin
         view_word = HOST_DATA_W'({
+          bg_rsp.group.rate_ask,
+          bg_rsp.group.rate_bid,
+          6'b0,
           bg_rsp.rebuilding,
           1'b0,
           bg_rsp.slot_mask,
