@@ -48,8 +48,10 @@ module sng_fanout_port
   logic                          push;
   logic                          pop;
 
-  assign etf_entry = entry.kind == ENTRY_ETF;
-  assign fx_entry  = entry.kind == ENTRY_FX;
+  // Decode each kind from one bit, so the operand select stays as short as the single ETF flag it replaced.
+  // Kind 3 is never stored, because the table window refuses it.
+  assign etf_entry = entry.kind[0];
+  assign fx_entry  = entry.kind[1];
 
   // Pick the operands, swapping the deltas for a short leg. An FX entry multiplies zero, because its rates travel
   // in the raw fields and are never scaled.
