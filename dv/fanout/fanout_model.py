@@ -36,8 +36,10 @@ UPD_TICK, UPD_UNDO, UPD_STATUS, UPD_BASIS = 0, 1, 2, 4
 HOST_READ, HOST_WRITE, HOST_INSERT = 0, 1, 2
 TBL_LIST0, TBL_LIST1 = 3, 4
 ECC_MEM_LIST = 0
+ENTRY_NORMAL, ENTRY_ETF, ENTRY_FX = 0, 1, 2
+GROUPS = 8
 
-LIST_ROWS = 5120
+LIST_ROWS = 6144
 ENTRY_BITS = ecc.LIST_ENTRY
 CODE_BITS = ecc.code_width(ENTRY_BITS)
 ROW_BITS = 2 * CODE_BITS
@@ -55,7 +57,7 @@ WALK = Layout(
     ("fresh", 2), ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1),
     ("mark", 1), ("mark_pass", 4))
 UPD = Layout(
-    ("kind", 3), ("basket", 10), ("etf", 1), ("prod_bid", 65, True), ("prod_ask", 65, True),
+    ("kind", 3), ("basket", 10), ("entry", 2), ("group", 3), ("prod_bid", 65, True), ("prod_ask", 65, True),
     ("raw_bid", 32, True), ("raw_ask", 32, True), ("cov", 33, True), ("crit", 2, True),
     ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1), ("mark", 1), ("mark_pass", 4))
 HOST_REQ = Layout(
@@ -63,7 +65,7 @@ HOST_REQ = Layout(
     ("op", 2), ("table", 4), ("addr", 16), ("wdata", 192))
 HOST_RSP = Layout(("ecc_error", 1), ("error", 1), ("rdata", 192))
 REPORT = Layout(("valid", 1), ("count_only", 1), ("uncorrectable", 1), ("mem", 3), ("set", 1), ("slice", 2), ("addr", 16))
-ENTRY = Layout(("basket", 10), ("weight", 32, True), ("critical", 1), ("etf", 1))
+ENTRY = Layout(("group", 3), ("basket", 10), ("weight", 32, True), ("critical", 1), ("kind", 2))
 
 
 def entry_word(entry):
@@ -71,7 +73,7 @@ def entry_word(entry):
 
 
 def host_row(entry0, entry1=None):
-    """The 88-bit row word that a host command carries: entry 0 in bits 43:0, entry 1 in bits 87:44."""
+    """The 96-bit row word that a host command carries: entry 0 in bits 47:0, entry 1 in bits 95:48."""
     word = entry_word(entry0)
     if entry1 is not None:
         word |= entry_word(entry1) << ENTRY_BITS
@@ -133,8 +135,9 @@ class Lists:
     def __init__(self):
         self.entries = {}
 
-    def add(self, leg, basket, weight, critical=0, etf=0):
-        self.entries.setdefault(leg, []).append(dict(basket=basket, weight=weight, critical=critical, etf=etf))
+    def add(self, leg, basket, weight, critical=0, kind=ENTRY_NORMAL, group=0):
+        self.entries.setdefault(leg, []).append(
+            dict(basket=basket, weight=weight, critical=critical, kind=kind, group=group))
 
     def layout(self, first_row=0):
         """Give every leg its rows; return {leg: (row, count)} and {row: host row word}."""
@@ -160,25 +163,29 @@ def make_walk(leg, pointers, kind=WALK_TICK, d_bid=0, d_ask=0, etf_bid=0, etf_as
 
 
 def entry_update(walk, entry):
-    """The update that one list entry makes of a walk."""
+    """The update that one list entry makes of a walk. The ETF entry scales its new prices by its weight, and an FX
+    entry carries its leg's effective prices as its group's rates, with products 0 whatever its weight. Both are
+    critical and add no coverage."""
     w = entry["weight"]
     kinds = {WALK_TICK: UPD_TICK, WALK_UNDO: UPD_UNDO, WALK_STATUS: UPD_STATUS, WALK_BASIS: UPD_BASIS}
-    update = dict(kind=kinds[walk["kind"]],
-                  basket=entry["basket"], etf=entry["etf"], raw_bid=0, raw_ask=0, cov=0, crit=0)
-    if entry["etf"]:
+    update = dict(kind=kinds[walk["kind"]], basket=entry["basket"], entry=entry["kind"], group=entry["group"],
+                  raw_bid=0, raw_ask=0, cov=0, crit=0)
+    priced = entry["kind"] in (ENTRY_ETF, ENTRY_FX)
+    if priced:
+        update["raw_bid"], update["raw_ask"] = walk["etf_bid"], walk["etf_ask"]
+    if entry["kind"] == ENTRY_ETF:
         update["prod_bid"] = w * walk["etf_bid"]
         update["prod_ask"] = w * walk["etf_ask"]
-        update["raw_bid"], update["raw_ask"] = walk["etf_bid"], walk["etf_ask"]
-    elif walk["kind"] == WALK_STATUS:
+    elif entry["kind"] == ENTRY_FX or walk["kind"] == WALK_STATUS:
         update["prod_bid"] = update["prod_ask"] = 0
     elif w < 0:
         update["prod_bid"], update["prod_ask"] = w * walk["d_ask"], w * walk["d_bid"]
     else:
         update["prod_bid"], update["prod_ask"] = w * walk["d_bid"], w * walk["d_ask"]
     sign = {FRESH_GAIN: 1, FRESH_LOSS: -1, FRESH_SAME: 0}[walk["fresh"]]
-    if not entry["etf"]:
+    if not priced:
         update["cov"] = sign * abs(w)
-    if entry["etf"] or entry["critical"]:
+    if priced or entry["critical"]:
         update["crit"] = -sign
     for name in ("spec", "slot", "epoch", "tag", "slot_first", "mark", "mark_pass"):
         update[name] = walk[name]

@@ -9,12 +9,12 @@ from cocotb.triggers import RisingEdge
 
 import ecc
 from fanout_model import (
-    CODE_BITS, ECC_MEM_LIST, ENTRY, FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP,
-    HOST_WRITE, LIST_ROWS, PATROL_WAIT, REPORT, REPORTS, ROW_BITS, TBL_LIST0, TBL_LIST1, UPD, UPD_BASIS, WALK,
-    WALK_BASIS, WALK_LATENCY, WALK_STATUS, WALK_TICK, WALK_UNDO, ListMemory, Lists, host_row, make_walk, split_row,
-    walk_result, walk_row_cycles)
+    CODE_BITS, ECC_MEM_LIST, ENTRY, ENTRY_BITS, ENTRY_ETF, ENTRY_FX, ENTRY_NORMAL, FRESH_GAIN, FRESH_LOSS, FRESH_SAME,
+    GROUPS, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LIST_ROWS, PATROL_WAIT, REPORT, REPORTS, ROW_BITS,
+    TBL_LIST0, TBL_LIST1, UPD, UPD_BASIS, UPD_STATUS, UPD_TICK, UPD_UNDO, WALK, WALK_BASIS, WALK_LATENCY, WALK_STATUS,
+    WALK_TICK, WALK_UNDO, ListMemory, Lists, host_row, make_walk, split_row, walk_result, walk_row_cycles)
 
-SWEEP_CYCLES = 5120
+SWEEP_CYCLES = LIST_ROWS
 
 
 class Watchdog(Exception):
@@ -218,8 +218,16 @@ async def two_set_env(dut, seed):
 
 
 def random_entry(rng, basket):
+    """A normal entry of any group, the ETF entry of the dollar group, or an FX entry of a foreign group."""
+    pick = rng.random()
+    if pick < 0.1:
+        kind, group = ENTRY_ETF, 0
+    elif pick < 0.2:
+        kind, group = ENTRY_FX, rng.randrange(1, GROUPS)
+    else:
+        kind, group = ENTRY_NORMAL, rng.randrange(GROUPS)
     return dict(basket=basket, weight=rng.randint(-2**31, 2**31 - 1), critical=int(rng.random() < 0.3),
-                etf=int(rng.random() < 0.1))
+                kind=kind, group=group)
 
 
 def random_lists(rng, legs, low=1, high=40):
@@ -282,7 +290,7 @@ async def test_init_sweep(dut):
     await env.start()
     assert SWEEP_CYCLES <= env.init_cycles <= SWEEP_CYCLES + 2, f"init sweep took {env.init_cycles} cycles"
     for set_index in range(env.sets):
-        for row in (0, 1, 2559, 2560, LIST_ROWS - 1):
+        for row in (0, 1, 2559, 2560, 5119, 5120, LIST_ROWS - 1):
             rsp = await env.host(HOST_READ, TBL_LIST0 + set_index, row)
             assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 0, 0), f"set {set_index} row {row}: {rsp}"
     await env.patrol_round()
@@ -300,7 +308,8 @@ async def test_correctable_walks(dut):
     legs = list(range(12))
     lists = random_lists(rng, legs)
     _, rows = lists.layout()
-    flips = {row: single_flip(rng, 2 if (word >> 44) else 1) for row, word in rows.items() if rng.random() < 0.6}
+    flips = {row: single_flip(rng, 2 if (word >> ENTRY_BITS) else 1) for row, word in rows.items()
+             if rng.random() < 0.6}
     pointers = await env.load(lists, flips=flips)
     bad = env.memory.bad_rows()
     dut._log.info("%d of %d rows hold a single-bit error", len(bad), len(rows))
@@ -409,12 +418,12 @@ async def test_host_reads(dut):
     rng = env.rng
     cases = [
         ("data bit of entry 0", (5,)),
-        ("check bit of entry 1", (CODE_BITS + 45,)),
+        ("check bit of entry 1", (CODE_BITS + ENTRY_BITS + 1,)),
         ("parity bit of entry 0", (CODE_BITS - 1,)),
         ("parity bit of entry 1", (ROW_BITS - 1,)),
         ("one bit in each entry", (3, CODE_BITS + 20)),
         ("two bits of entry 1", (CODE_BITS + 10, CODE_BITS + 30)),
-        ("two bits of entry 0", (0, 44)),
+        ("two bits of entry 0", (0, ENTRY_BITS - 1)),
         ("bit past the row", (ROW_BITS,)),
         ("second bit past the row", (17, 255)),
         ("same bit twice", (9, 9)),
@@ -430,7 +439,7 @@ async def test_host_reads(dut):
         env.clear()
         rsp = await env.host(HOST_READ, TBL_LIST0 + set_index, row)
         await env.cycles(3)
-        want_data = entries[0][0] | (entries[1][0] << 44)
+        want_data = entries[0][0] | (entries[1][0] << ENTRY_BITS)
         want_bad = any(s == ecc.UNCORRECTABLE for _, s in entries)
         assert rsp["error"] == 0 and rsp["latency"] == 3
         assert rsp["rdata"] == want_data, f"{name}: read {rsp['rdata']:x}, want {want_data:x}"
@@ -621,7 +630,7 @@ def basis_lists(rng, first_leg):
         weight = rng.choice((1, -1)) * rng.randint(1, 2**31 - 1)
         lists.add(leg, basket, weight, critical=int(rng.random() < 0.3))
     etf_basket = rng.choice([b for b in range(1024) if b not in {e["basket"] for e in lists.entries[leg]}])
-    lists.add(leg, etf_basket, rng.randint(1, 2**20), critical=0, etf=1)
+    lists.add(leg, etf_basket, rng.randint(1, 2**20), critical=0, kind=ENTRY_ETF)
     lists.add(first_leg + 1, 5, 2**31 - 1)
     lists.add(first_leg + 1, 6, -2**31)
     for basket in range(100, 133):
@@ -647,7 +656,7 @@ def check_basis_updates(env):
     for update in basis:
         assert update["cov"] == 0 and update["crit"] == 0, f"basis update changes freshness: {update}"
         assert update["spec"] == 0 and update["slot_first"] == 0 and update["tag"] == 0, f"basis order {update}"
-    etfs = sum(1 for u in basis if u["etf"])
+    etfs = sum(1 for u in basis if u["entry"] == ENTRY_ETF)
     env.dut._log.info("%d basis updates, %d of them on an ETF entry", len(basis), etfs)
     return etfs
 
@@ -693,7 +702,7 @@ async def test_basis_walks_swap(dut):
     set_sel = [rng.getrandbits(1) for _ in range(1024)]
     for leg in (40, 41):
         for entries, set_index in ((lists0.entries[leg], 0), (lists1.entries[leg], 1)):
-            etf = [e["basket"] for e in entries if e["etf"]]
+            etf = [e["basket"] for e in entries if e["kind"] == ENTRY_ETF]
             for basket in etf or [entries[0]["basket"]]:
                 set_sel[basket] = set_index
     await env.start_swap(set_sel)
@@ -724,8 +733,8 @@ async def test_row_timing(dut):
     last5 = row5 + pointers[5][1] // 2
     # A data bit, a check bit, both entries and a parity bit, and entry 1 of the odd last row, which the walk
     # neither reads nor checks
-    flips = {row5 + 4: (5,), row5 + 5: (CODE_BITS + 46,), row5 + 6: (12, CODE_BITS + 30), row5 + 20: (CODE_BITS - 1,),
-             last5: (CODE_BITS + 3,)}
+    flips = {row5 + 4: (5,), row5 + 5: (CODE_BITS + ENTRY_BITS + 2,), row5 + 6: (12, CODE_BITS + 30),
+             row5 + 20: (CODE_BITS - 1,), last5: (CODE_BITS + 3,)}
     await env.load(lists, flips=flips)
 
     async def run(walks, label):
@@ -817,3 +826,141 @@ async def test_port_contention(dut):
         await env.cycles(4)
         assert not env.reports, "the row is not clean after the write-back or the host write"
     watcher.cancel()
+
+
+def fx_lists(rng):
+    """An FX leg bound to a foreign group of 40 baskets, a leg with normal entries of every group, long and short,
+    and a leg whose rows pair FX, ETF and normal entries."""
+    lists = Lists()
+    for basket in range(40):
+        lists.add(50, basket, rng.choice((0, rng.randint(-2**31, 2**31 - 1))), critical=rng.getrandbits(1),
+                  kind=ENTRY_FX, group=1 + basket % (GROUPS - 1))
+    for index, basket in enumerate(sorted(rng.sample(range(1024), 32))):
+        weight = rng.choice((1, -1)) * rng.randint(1, 2**31 - 1)
+        lists.add(51, basket, weight, critical=rng.getrandbits(1), group=index % GROUPS)
+    for basket in range(100, 124):
+        if basket % 3 == 0:
+            lists.add(52, basket, 0, critical=0, kind=ENTRY_FX, group=rng.randrange(1, GROUPS))
+        elif basket % 3 == 1:
+            lists.add(52, basket, rng.randint(-2**31, 2**31 - 1), group=rng.randrange(GROUPS))
+        else:
+            lists.add(52, basket, rng.randint(1, 2**20), kind=ENTRY_ETF)
+    return lists
+
+
+def check_fx_updates(env, walks, lists):
+    """Check each FX update against its walk and entry: the walk's effective prices as rates, products and coverage
+    0, critical on every freshness change, and the entry's group."""
+    entries = {(leg, e["basket"]): e for leg, members in lists.entries.items() for e in members}
+    kinds = {WALK_TICK: UPD_TICK, WALK_UNDO: UPD_UNDO, WALK_STATUS: UPD_STATUS, WALK_BASIS: UPD_BASIS}
+    updates = [u for port in range(2) for u in env.updates[port]]
+    counts = Counter()
+    cursor = {0: 0, 1: 0}
+    for walk in walks:
+        members = lists.entries[walk["leg"]][:walk["count0"]]
+        for position, entry in enumerate(members):
+            port = position % 2
+            update = env.updates[port][cursor[port]]
+            cursor[port] += 1
+            assert update["basket"] == entry["basket"] and update["kind"] == kinds[walk["kind"]]
+            assert (update["entry"], update["group"]) == (entry["kind"], entry["group"]), \
+                f"basket {entry['basket']}: entry {update['entry']} group {update['group']}, want {entry}"
+            if entry["kind"] != ENTRY_FX:
+                continue
+            sign = {FRESH_GAIN: 1, FRESH_LOSS: -1, FRESH_SAME: 0}[walk["fresh"]]
+            assert (update["raw_bid"], update["raw_ask"]) == (walk["etf_bid"], walk["etf_ask"]), f"rates {update}"
+            assert update["prod_bid"] == 0 and update["prod_ask"] == 0, f"FX products {update}"
+            assert update["cov"] == 0 and update["crit"] == -sign, f"FX freshness {update}"
+            counts[walk["kind"], walk["fresh"]] += 1
+    assert cursor[0] + cursor[1] == len(updates), "updates beyond the walks' entries"
+    return counts
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_fx_entries(dut):
+    """FX entries carry their group and the walk's effective prices as rates on every kind of walk, with products
+    and coverage 0 and critical whatever their flag. Normal entries carry their group and keep their products."""
+    env = FanoutEnv(dut, seed=13)
+    await env.start()
+    rng = env.rng
+    lists = fx_lists(rng)
+    pointers = await env.load(lists)
+    env.ready_probability = 0.7
+    env.clear()
+    walks = []
+    for kind in (WALK_TICK, WALK_UNDO, WALK_STATUS):
+        for fresh in (FRESH_SAME, FRESH_GAIN, FRESH_LOSS):
+            for leg in (50, 51, 52):
+                walk = random_walk(rng, leg, pointers, epoch=rng.randrange(4))
+                walk["kind"] = kind
+                walk["fresh"] = fresh
+                walks.append(walk)
+    walks.extend(basis_walk(rng, leg, pointers) for leg in (50, 51, 52, 50))
+    # Rates at the ends of the price range
+    for bid, ask in ((-2**31, 2**31 - 1), (2**31 - 1, -2**31), (108_345_000, 108_347_000)):
+        walks.append(make_walk(50, pointers[50], d_bid=rng.randint(-2**32, 2**32 - 1), d_ask=0, etf_bid=bid,
+                               etf_ask=ask, fresh=FRESH_GAIN))
+    await env.walk_all(walks)
+    check_walks(env, walks)
+    counts = check_fx_updates(env, walks, lists)
+    dut._log.info("FX updates by walk kind and freshness change: %s", dict(sorted(counts.items())))
+    for kind in (WALK_TICK, WALK_UNDO, WALK_STATUS):
+        for fresh in (FRESH_SAME, FRESH_GAIN, FRESH_LOSS):
+            assert counts[kind, fresh] > 0, f"no FX update of walk kind {kind} with freshness change {fresh}"
+    assert counts[WALK_BASIS, FRESH_SAME] > 0
+    groups = {(u["entry"], u["group"]) for port in range(2) for u in env.updates[port]}
+    assert {(ENTRY_NORMAL, g) for g in range(GROUPS)} <= groups and {(ENTRY_FX, g) for g in range(1, GROUPS)} <= groups
+    assert not env.inhibits
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_list_capacity(dut):
+    """Lists fill the rows up to 6,143 in every set, walks and the patrol reach them, and row 6,144 is refused."""
+    env = FanoutEnv(dut, seed=14)
+    await env.start()
+    rng = env.rng
+    top = Lists()
+    for basket in range(1024):
+        top.add(60, **random_entry(rng, basket))
+    across = Lists()
+    for basket in sorted(rng.sample(range(1024), 41)):
+        across.add(61, **random_entry(rng, basket))
+    pointers = {}
+    flips = {}
+    for set_index in range(env.sets):
+        flips[set_index] = {LIST_ROWS - 1: single_flip(rng, 2), 5120: single_flip(rng, 2)}
+        pointers[set_index] = await env.load(top, set_index, LIST_ROWS - 512, flips=flips[set_index])
+        pointers[set_index].update(await env.load(across, set_index, 5100, flips=flips[set_index]))
+    assert pointers[0][60] == (LIST_ROWS - 512, 1024) and pointers[0][61][0] + 20 == 5120
+
+    # Walk the lists of each set, set 1 chosen through basket 0's set select
+    for set_index in range(env.sets):
+        dut.set_sel.value = set_index
+        await env.cycles(2)
+        env.clear()
+        walks = [random_walk(rng, leg, pointers[0], pointers1=pointers.get(1)) for leg in (60, 61, 60, 61)]
+        await env.walk_all(walks)
+        check_walks(env, walks, active_set=set_index)
+        assert not env.inhibits
+        dut._log.info("set %d: walks of rows 5100 to %d match the model", set_index, LIST_ROWS - 1)
+    dut.set_sel.value = 0
+    await env.cycles(2)
+
+    # Refuse rows past the last, leaving the last row as it was
+    for set_index in range(env.sets):
+        for row in (LIST_ROWS, 8191):
+            rsp = await env.host(HOST_WRITE, TBL_LIST0 + set_index, row, host_row(random_entry(rng, 1)))
+            assert rsp["error"] == 1, f"set {set_index} row {row} written"
+        rsp = await env.host(HOST_READ, TBL_LIST0 + set_index, LIST_ROWS - 1)
+        want = sum(data << (k * ENTRY_BITS) for k, (data, _) in enumerate(env.memory.entries(set_index, LIST_ROWS - 1)))
+        assert rsp["error"] == 0 and rsp["ecc_error"] == 0 and rsp["rdata"] == want, f"set {set_index} last row {rsp}"
+
+    # Patrol: every row read once, the planted rows repaired
+    env.clear()
+    await env.patrol_round()
+    visited = {(p["set"], p["row"]) for p in env.patrol if not p["write"]}
+    assert len(visited) == env.sets * LIST_ROWS and (env.sets - 1, LIST_ROWS - 1) in visited
+    written = sorted((p["set"], p["row"]) for p in env.patrol if p["write"])
+    want = sorted((s, row) for s in range(env.sets) for row in flips[s])
+    assert written == want, f"patrol wrote back {written}, want {want}"
+    dut._log.info("patrol read %d rows and wrote back %s", len(visited), written)

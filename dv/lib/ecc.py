@@ -5,7 +5,7 @@ CORRECTED = "corrected"
 UNCORRECTABLE = "uncorrectable"
 
 # Data widths of the protected words, by memory code
-LIST_ENTRY = 44
+LIST_ENTRY = 48
 LEG_STATE = 166
 LEG_CONFIG = 103
 LEG_BASIS = 32

@@ -71,7 +71,7 @@ class SliceEnv:
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
 
-    async def wait_init(self, limit=6000):
+    async def wait_init(self, limit=7000):
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
             if self.dut.leg_init_done.value == 1 and self.dut.fan_init_done.value == 1:

@@ -35,6 +35,8 @@ REC_QUOTE, REC_TRADE, REC_HALT, REC_RESUME, REC_SNAPSHOT = 1, 2, 3, 4, 5
 WALK_TICK, WALK_UNDO, WALK_STATUS, WALK_BASIS = 0, 1, 2, 3
 FRESH_SAME, FRESH_GAIN, FRESH_LOSS = 0, 1, 2
 UPD_TICK, UPD_UNDO, UPD_STATUS, UPD_BASIS = 0, 1, 2, 4
+ENTRY_NORMAL, ENTRY_ETF, ENTRY_FX = 0, 1, 2
+GROUPS = 8
 SLOT_FREE, SLOT_SPEC, SLOT_COMMIT, SLOT_KILL = 0, 1, 2, 3
 HOST_READ, HOST_WRITE, HOST_INSERT = 0, 1, 2
 TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_LEG_BASIS = 1, 2, 3, 4, 12
@@ -45,7 +47,7 @@ EV = {name: index for index, name in enumerate([
 
 LEGS = 2560
 PRICE_MIN, PRICE_MAX = -2**31, 2**31 - 1
-LIST_ROWS = 5120
+LIST_ROWS = 6144
 
 LEG_REC = Layout(
     ("lost", 1), ("rtype", 8), ("flags", 8), ("channel", 16), ("seq", 32), ("id", 64), ("px0", 32), ("px1", 32),
@@ -58,7 +60,7 @@ WALK = Layout(
     ("fresh", 2), ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1),
     ("mark", 1), ("mark_pass", 4))
 UPD = Layout(
-    ("kind", 3), ("basket", 10), ("etf", 1), ("prod_bid", 65, True), ("prod_ask", 65, True),
+    ("kind", 3), ("basket", 10), ("entry", 2), ("group", 3), ("prod_bid", 65, True), ("prod_ask", 65, True),
     ("raw_bid", 32, True), ("raw_ask", 32, True), ("cov", 33, True), ("crit", 2, True),
     ("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8), ("slot_first", 1), ("mark", 1), ("mark_pass", 4))
 HOST_REQ = Layout(
@@ -78,13 +80,13 @@ LEG_WORD = Layout(
     ("counted_fresh", 1), ("stale", 1), ("rejected", 1), ("halted", 1), ("ref_valid", 1), ("has_price", 1),
     ("gap_epoch", 16), ("update_time", 16), ("ref", 32, True), ("last", 32, True), ("ask", 32, True),
     ("bid", 32, True))
-ENTRY = Layout(("basket", 10), ("weight", 32, True), ("critical", 1), ("etf", 1))
+ENTRY = Layout(("group", 3), ("basket", 10), ("weight", 32, True), ("critical", 1), ("kind", 2))
 HOST_WRITE_ALL = 1 << 191
 HOST_IN_BUFFER = 1 << 166
 
 
 def row_word(entry0, entry1=None):
-    """Pack two list entries (dicts) into one 88-bit row."""
+    """Pack two list entries (dicts) into one 96-bit row."""
     word = ENTRY.pack(**entry0)
     if entry1 is not None:
         word |= ENTRY.pack(**entry1) << ENTRY.width
@@ -349,9 +351,9 @@ class Lists:
         self.entries = {}
         self.next_row = 0
 
-    def add(self, leg, basket, weight, critical=0, etf=0):
+    def add(self, leg, basket, weight, critical=0, kind=ENTRY_NORMAL, group=0):
         self.entries.setdefault(leg, []).append(
-            dict(basket=basket, weight=weight, critical=critical, etf=etf))
+            dict(basket=basket, weight=weight, critical=critical, kind=kind, group=group))
 
     def layout(self):
         """Give every leg its rows; return {leg: (row, count)} and {row: word}."""
@@ -379,38 +381,53 @@ def walk_updates(walk, entries):
     out = []
     for position, entry in enumerate(entries):
         w = entry["weight"]
-        update = dict(basket=entry["basket"], etf=entry["etf"], raw_bid=0, raw_ask=0, cov=0, crit=0,
-                      kind={WALK_TICK: UPD_TICK, WALK_UNDO: UPD_UNDO, WALK_STATUS: UPD_STATUS,
-                            WALK_BASIS: UPD_BASIS}[walk.kind])
-        if entry["etf"]:
+        update = dict(basket=entry["basket"], entry=entry["kind"], group=entry["group"], raw_bid=0, raw_ask=0,
+                      cov=0, crit=0, kind={WALK_TICK: UPD_TICK, WALK_UNDO: UPD_UNDO, WALK_STATUS: UPD_STATUS,
+                                           WALK_BASIS: UPD_BASIS}[walk.kind])
+        priced = entry["kind"] in (ENTRY_ETF, ENTRY_FX)
+        if priced:
+            update["raw_bid"], update["raw_ask"] = walk.etf_bid, walk.etf_ask
+        if entry["kind"] == ENTRY_ETF:
             update["prod_bid"] = w * walk.etf_bid
             update["prod_ask"] = w * walk.etf_ask
-            update["raw_bid"], update["raw_ask"] = walk.etf_bid, walk.etf_ask
-        elif walk.kind == WALK_STATUS:
+        elif entry["kind"] == ENTRY_FX or walk.kind == WALK_STATUS:
             update["prod_bid"] = update["prod_ask"] = 0
         elif w < 0:
             update["prod_bid"], update["prod_ask"] = w * walk.d_ask, w * walk.d_bid
         else:
             update["prod_bid"], update["prod_ask"] = w * walk.d_bid, w * walk.d_ask
         sign = {FRESH_GAIN: 1, FRESH_LOSS: -1, FRESH_SAME: 0}[walk.fresh]
-        if not entry["etf"]:
+        if not priced:
             update["cov"] = sign * abs(w)
-        if entry["etf"] or entry["critical"]:
+        if priced or entry["critical"]:
             update["crit"] = -sign
         out.append((position % 2, update))
     return out
 
 
+def always_critical(entry):
+    return entry["critical"] or entry["kind"] in (ENTRY_ETF, ENTRY_FX)
+
+
 @dataclass
 class Basket:
-    nav_bid: int = 0
-    nav_ask: int = 0
+    """Basket fields, with the bid and ask values and the rates of every currency group."""
+    values: list = field(default_factory=lambda: [[0, 0] for _ in range(GROUPS)])
+    rates: list = field(default_factory=lambda: [(0, 0)] * GROUPS)
     etf_scaled_bid: int = 0
     etf_scaled_ask: int = 0
     etf_raw_bid: int = 0
     etf_raw_ask: int = 0
     coverage: int = 0
     bad_critical: int = 0
+
+    @property
+    def nav_bid(self):
+        return self.values[0][0]
+
+    @property
+    def nav_ask(self):
+        return self.values[0][1]
 
 
 class Bank:
@@ -420,16 +437,20 @@ class Bank:
         self.baskets = {}
         for basket, members in lists.baskets().items():
             self.baskets[basket] = Basket(
-                bad_critical=sum(1 for _, e in members if e["critical"] or e["etf"]))
+                bad_critical=sum(1 for _, e in members if always_critical(e)))
 
     def apply(self, update):
+        """An FX update sets its group's rates, except on a status walk, which carries none."""
         row = self.baskets.setdefault(update["basket"], Basket())
-        if update["etf"]:
+        if update["entry"] == ENTRY_ETF:
             row.etf_scaled_bid, row.etf_scaled_ask = update["prod_bid"], update["prod_ask"]
             row.etf_raw_bid, row.etf_raw_ask = update["raw_bid"], update["raw_ask"]
+        elif update["entry"] == ENTRY_FX:
+            if update["kind"] != UPD_STATUS:
+                row.rates[update["group"]] = (update["raw_bid"], update["raw_ask"])
         else:
-            row.nav_bid += update["prod_bid"]
-            row.nav_ask += update["prod_ask"]
+            row.values[update["group"]][0] += update["prod_bid"]
+            row.values[update["group"]][1] += update["prod_ask"]
             row.coverage += update["cov"]
         row.bad_critical += update["crit"]
 
@@ -443,15 +464,17 @@ def expected_baskets(lists, legs):
             state = legs.leg(leg)
             bid, ask = effective(state, legs.basis.get(leg, 0))
             w = entry["weight"]
-            if entry["etf"]:
+            if entry["kind"] == ENTRY_ETF:
                 row.etf_scaled_bid, row.etf_scaled_ask = w * bid, w * ask
                 row.etf_raw_bid, row.etf_raw_ask = bid, ask
+            elif entry["kind"] == ENTRY_FX:
+                row.rates[entry["group"]] = (bid, ask)
             else:
-                row.nav_bid += w * (bid if w >= 0 else ask)
-                row.nav_ask += w * (ask if w >= 0 else bid)
+                row.values[entry["group"]][0] += w * (bid if w >= 0 else ask)
+                row.values[entry["group"]][1] += w * (ask if w >= 0 else bid)
                 if state.counted_fresh:
                     row.coverage += abs(w)
-            if (entry["critical"] or entry["etf"]) and not state.counted_fresh:
+            if always_critical(entry) and not state.counted_fresh:
                 row.bad_critical += 1
         out[basket] = row
     return out

@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from slice_env import BASIS_CODE_W, CONFIG_CODE_W, SliceEnv, Watchdog
 from slice_model import (
-    BASIS_BITS, ECC_MEM_LEG_BASIS, ECC_MEM_LEG_CONFIG, ECC_MEM_LEG_STATE, FRESH_LOSS, FRESH_SAME, HOST_READ,
+    BASIS_BITS, ECC_MEM_LEG_BASIS, ECC_MEM_LEG_CONFIG, ECC_MEM_LEG_STATE, ENTRY_ETF, FRESH_LOSS, FRESH_SAME, HOST_READ,
     HOST_WRITE, HOST_WRITE_ALL, LEG_WORD, PRICE_MAX, PRICE_MIN, REC_HALT, REC_QUOTE, REC_RESUME, REC_SNAPSHOT,
     REC_TRADE, SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_LEG_BASIS, TBL_LEG_CONFIG, TBL_LEG_STATE, UPD_BASIS,
     WALK_BASIS, WALK_STATUS, LegConfig, Lists, Record)
@@ -79,8 +79,8 @@ async def test_basis_effective_prices(dut):
     lists = Lists()
     lists.add(future, 3, 7)
     lists.add(future, 4, -11, critical=1)
-    lists.add(etf, 3, 50_000, etf=1)
-    lists.add(etf, 4, 100, etf=1)
+    lists.add(etf, 3, 50_000, kind=ENTRY_ETF)
+    lists.add(etf, 4, 100, kind=ENTRY_ETF)
     await configure(env, [future, etf, spare], lists)
 
     dut._log.info("basis writes on legs without a price make no walk")
@@ -144,7 +144,7 @@ async def test_basis_range(dut):
     lists.add(low, 9, 3)
     lists.add(low, 10, -2, critical=1)
     lists.add(high, 9, 5)
-    lists.add(high, 11, 1, etf=1)
+    lists.add(high, 11, 1, kind=ENTRY_ETF)
     await configure(env, [low, high], lists, references={low: 0, high: 0}, band=2**32 - 1)
     for leg, value in ((low, 1_000), (high, -1_000)):
         assert (await env.write_basis(leg, value))["error"] == 0
@@ -220,8 +220,8 @@ async def test_basis_write_walks(dut):
     lists.add(priced, 1, -4, critical=1)
     lists.add(priced, 2, 2**31 - 1)
     lists.add(bare, 1, 6)
-    lists.add(etf, 0, 2_000, etf=1)
-    lists.add(etf, 1, 50, etf=1)
+    lists.add(etf, 0, 2_000, kind=ENTRY_ETF)
+    lists.add(etf, 1, 50, kind=ENTRY_ETF)
     await configure(env, [priced, bare, etf], lists)
     walks = await send_all(env, [quote(priced, REF, REF + 40), quote(etf, REF - 10, REF + 10)])
 
@@ -305,7 +305,7 @@ async def test_basis_write_waits(dut):
     future, other, third, bare = 40, 41, 42, 43
     lists = Lists()
     lists.add(future, 0, 9)
-    lists.add(future, 1, 1_000, etf=1)
+    lists.add(future, 1, 1_000, kind=ENTRY_ETF)
     lists.add(other, 0, -3)
     lists.add(third, 1, 8, critical=1)
     lists.add(bare, 2, 5)

@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 
 from slice_env import SliceEnv, Watchdog
 from slice_model import (
-    ECC_MEM_LEG_CONFIG, ECC_MEM_LEG_STATE, HOST_WRITE_ALL,
+    ECC_MEM_LEG_CONFIG, ECC_MEM_LEG_STATE, ENTRY_ETF, ENTRY_FX, HOST_WRITE_ALL, LIST_ROWS, UPD_STATUS, UPD_UNDO,
     FRESH_GAIN, FRESH_LOSS, FRESH_SAME, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, LEG_CFG, LEG_WORD, REC_HALT, REC_QUOTE,
     REC_RESUME, REC_SNAPSHOT, REC_TRADE, SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_LEG_CONFIG,
     TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, WALK_STATUS, WALK_TICK, WALK_UNDO, LegConfig, Lists, Record, Walk,
@@ -85,8 +85,8 @@ async def test_tick_latency_and_products(dut):
     lists.add(5, 9, -11, critical=1)
     lists.add(5, 12, 2**31 - 1)
     lists.add(5, 14, -2**31)
-    lists.add(6, 3, 50_000, etf=1)
-    lists.add(6, 9, 100, etf=1)
+    lists.add(6, 3, 50_000, kind=ENTRY_ETF)
+    lists.add(6, 9, 100, kind=ENTRY_ETF)
     await configure(env, [5, 6], lists)
 
     record = quote(5, 990_000, 1_010_000)
@@ -123,7 +123,7 @@ async def test_kill_while_next_tick_waits(dut):
     await env.start()
     lists = Lists()
     for basket in range(6):
-        lists.add(8, basket, 1000 + basket, etf=1)
+        lists.add(8, basket, 1000 + basket, kind=ENTRY_ETF)
         lists.add(9, basket, 3 + basket, critical=1)
     await configure(env, [8, 9], lists)
 
@@ -421,7 +421,7 @@ async def test_kill_after_scanner_skip(dut):
     lists.add(leg, 3, 17, critical=1)
     lists.add(leg, 4, -9)
     lists.add(etf_leg, 3, 5)
-    lists.add(etf_leg, 4, 1000, etf=1)
+    lists.add(etf_leg, 4, 1000, kind=ENTRY_ETF)
     await configure(env, [leg, etf_leg], lists)
 
     # Commit a base price on both legs
@@ -612,7 +612,7 @@ async def random_setup(env, seed):
     legs = sorted(rng.sample(range(2560), 24))
     for etf, leg in enumerate(legs[:2]):
         for basket in range(etf * 32, etf * 32 + 32):
-            lists.add(leg, basket, rng.randint(1, 50_000), etf=1)
+            lists.add(leg, basket, rng.randint(1, 50_000), kind=ENTRY_ETF)
     for leg in legs[2:]:
         for basket in rng.sample(range(64), rng.randint(1, 12)):
             weight = rng.choice([rng.randint(-5000, 5000), rng.randint(-2**31, 2**31 - 1)])
@@ -716,11 +716,11 @@ async def test_host_windows(dut):
         rsp = await env.host("leg", HOST_READ, table, addr)
         assert rsp["error"] == 1
     shadow = dut.shadow_built.value == 1
-    rsp = await env.host("fan", HOST_WRITE, TBL_LIST1, 5119, 0x123456789)
+    rsp = await env.host("fan", HOST_WRITE, TBL_LIST1, LIST_ROWS - 1, 0x123456789)
     assert rsp["error"] == int(not shadow)
-    rsp = await env.host("fan", HOST_READ, TBL_LIST1, 5119)
+    rsp = await env.host("fan", HOST_READ, TBL_LIST1, LIST_ROWS - 1)
     assert rsp["error"] == int(not shadow) and rsp["rdata"] == (0x123456789 if shadow else 0)
-    rsp = await env.host("fan", HOST_READ, TBL_LIST0, 5120)
+    rsp = await env.host("fan", HOST_READ, TBL_LIST0, LIST_ROWS)
     assert rsp["error"] == 1
 
     # Write to a leg in the speculation buffer is refused
@@ -894,7 +894,7 @@ async def test_scrub_read_not_held(dut):
     env = SliceEnv(dut)
     await env.start()
     lists = Lists()
-    lists.add(8, 0, 1000, etf=1)
+    lists.add(8, 0, 1000, kind=ENTRY_ETF)
     lists.add(9, 0, 3)
     await configure(env, [8, 9], lists)
     for leg in (8, 9):
@@ -1076,6 +1076,17 @@ async def test_scrub_marks_scanner(dut):
     """The scanner's status walks are marked when their leg is at or below the cursor."""
     env = SliceEnv(dut)
     await env.start(prescale=0)
+    # Begin the setup as the scanner returns to leg 0, so that it reaches leg 200 only after the scrub read. The
+    # scanner steps one leg in 16 cycles.
+    last = dut.u_leg.u_scanner.scan_leg.value.to_unsigned()
+    for _ in range(2 * 16 * 2560):
+        await RisingEdge(dut.clk)
+        leg = dut.u_leg.u_scanner.scan_leg.value.to_unsigned()
+        if leg < last:
+            break
+        last = leg
+    else:
+        raise Watchdog("the scanner did not return to leg 0")
     lists = Lists()
     legs = [200, 201, 240]
     for leg in legs:
@@ -1391,3 +1402,64 @@ async def test_ecc_reads_and_writes(dut):
     assert env.config_code(82) == ecc.flip(ecc.encode(cfg.word(), CONFIG_BITS), 5), "a bit past the end flipped"
     rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, 82, cfg.word(), flips=(240,))
     assert env.config_code(82) == ecc.encode(cfg.word(), CONFIG_BITS)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_fx_leg(dut):
+    """An FX leg's ticks, its undo and its status walks set its groups' rates in every basket as its committed
+    effective prices, beside normal entries of foreign groups and the ETF entry."""
+    env = SliceEnv(dut, seed=21)
+    await env.start()
+    fx_leg, foreign, dollar, etf_leg = 20, 21, 22, 23
+    lists = Lists()
+    for basket, group in ((0, 1), (1, 2), (2, 1), (3, 7)):
+        lists.add(fx_leg, basket, 0, critical=0, kind=ENTRY_FX, group=group)
+        lists.add(foreign, basket, 300 - 200 * (basket % 2), critical=basket % 2, group=group)
+        lists.add(dollar, basket, 5 + basket)
+        lists.add(etf_leg, basket, 1_000, kind=ENTRY_ETF)
+    rate = 108_345_000
+    await configure(env, [fx_leg, foreign, dollar, etf_leg], lists,
+                    references={fx_leg: rate, foreign: REF, dollar: REF, etf_leg: REF})
+
+    # Price every leg
+    walks = []
+    for record in (quote(fx_leg, rate, rate + 2_000), quote(foreign, REF - 50, REF + 50),
+                   quote(dollar, REF, REF + 10), quote(etf_leg, REF - 5, REF + 5),
+                   quote(fx_leg, rate + 1_000, rate + 2_500)):
+        _, walk = env.model.commit(record)
+        walks.append(walk)
+        env.send(record)
+    await env.settle()
+    check_updates(env, walks)
+    check_baskets(env)
+    assert env.bank.baskets[1].rates[2] == (rate + 1_000, rate + 2_500)
+
+    # Kill a speculative FX tick, whose undo restores the committed rates
+    start = len(env.updates)
+    env.set_slot(1, SLOT_SPEC)
+    env.send(quote(fx_leg, rate + 90_000, rate + 95_000, spec=1, slot=1, tag=0x22))
+    await env.cycles(60)
+    assert env.bank.baskets[3].rates[7] == (rate + 90_000, rate + 95_000), "speculative rates not applied"
+    env.set_slot(1, SLOT_KILL)
+    await env.settle()
+    env.set_slot(1, SLOT_FREE)
+    undo = [u for u in env.updates[start:] if u["kind"] == UPD_UNDO]
+    assert len(undo) == 4 and all(u["entry"] == ENTRY_FX for u in undo), f"undo updates {undo}"
+    assert all((u["raw_bid"], u["raw_ask"]) == (rate + 1_000, rate + 2_500) for u in undo)
+    check_baskets(env)
+
+    # Halt and resume the FX leg: its rates stay, and its FX entries count bad-critical while it is halted
+    for record, fresh, bad in ((Record(leg=fx_leg, rtype=REC_HALT), FRESH_LOSS, 1),
+                               (Record(leg=fx_leg, rtype=REC_RESUME), FRESH_GAIN, 0)):
+        start = len(env.updates)
+        _, walk = env.model.commit(record)
+        env.send(record)
+        await env.settle()
+        assert walk.fresh == fresh
+        check_updates(env, [walk], start)
+        check_baskets(env)
+        for basket, group in ((0, 1), (1, 2), (2, 1), (3, 7)):
+            row = env.bank.baskets[basket]
+            assert row.rates[group] == (rate + 1_000, rate + 2_500) and row.bad_critical == bad, \
+                f"basket {basket}: rates {row.rates[group]}, {row.bad_critical} bad critical entries"
+    await check_legs(env, [fx_leg, foreign, dollar, etf_leg])
