@@ -34,16 +34,19 @@ module sng_accum_bank
   assign fix_req = fix.req;
   assign bg_req  = bg.req;
 
-  // Reset sweep
-  logic [ROW_W-1:0] sweep_row;
+  // Reset sweep over every group word, which passes each row eight times
+  logic [GROUP_ADDR_W-1:0] sweep_addr;
+  logic [       ROW_W-1:0] sweep_row;
+
+  assign sweep_row = sweep_addr[GROUP_ADDR_W-1:GROUP_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sweep_row <= '0;
-      init_done <= 1'b0;
+      sweep_addr <= '0;
+      init_done  <= 1'b0;
     end else if (!init_done) begin
-      sweep_row <= sweep_row + 1'b1;
-      if (sweep_row == ROW_W'(BANK_ROWS - 1)) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == GROUP_ADDR_W'(GROUP_WORDS - 1)) begin
         init_done <= 1'b1;
       end
     end
@@ -56,9 +59,8 @@ module sng_accum_bank
   bank_op_t                 p1_op;
   logic                     p2_valid;
   bank_result_t             p2;
-  logic                     p3_valid;
-  logic         [ROW_W-1:0] p3_row;
   acc_row_t                 p3_value;
+  group_row_t               p3_group;
   logic                     advance;
 
   // Hold everything while the resolver refuses an evaluation
@@ -74,9 +76,19 @@ module sng_accum_bank
 
   assign bg_force = (bg_wait == BG_WAIT_W'(BG_WAIT_LIMIT));
 
-  assign upd_in.ready = init_done && advance && !bg_force && !(fix.req_valid && fix_turn);
-  assign fix.req_ready = init_done && advance && !bg_force && (fix_turn || !upd_in.valid);
-  assign bg.req_ready = init_done && advance && (bg_force || (!upd_in.valid && !fix.req_valid));
+  // Group sequence of a check or a row write, which holds every input
+  logic                              seq_active;
+  logic                              seq_check;
+  logic       [         GROUP_W-1:0] seq_group;
+  logic       [        BASKET_W-1:0] seq_basket;
+  logic       [         EPOCH_W-1:0] seq_epoch;
+  logic       [         GROUP_W-1:0] seq_respond;
+  fix_group_t [       FX_GROUPS-1:0] seq_values;
+  logic                              seq_start;
+
+  assign upd_in.ready = init_done && advance && !seq_active && !bg_force && !(fix.req_valid && fix_turn);
+  assign fix.req_ready = init_done && advance && !seq_active && !bg_force && (fix_turn || !upd_in.valid);
+  assign bg.req_ready = init_done && advance && !seq_active && (bg_force || (!upd_in.valid && !fix.req_valid));
 
   assign upd_take = upd_in.valid && upd_in.ready;
   assign fix_take = fix.req_valid && fix.req_ready;
@@ -101,13 +113,74 @@ module sng_accum_bank
     end
   end
 
+  assign seq_start = (fix_take && (fix_req.op == FIX_CHECK)) || (bg_take && (bg_req.op == BG_INIT));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_active <= 1'b0;
+      seq_group  <= '0;
+    end else if (advance) begin
+      if (seq_start) begin
+        seq_active <= 1'b1;
+        seq_group  <= GROUP_W'(1);
+      end else if (seq_active) begin
+        seq_active <= seq_group != LAST_GROUP;
+        seq_group  <= seq_group + 1'b1;
+      end
+    end
+  end
+
+  // Keep the command's groups for the accesses after the first
+  always_ff @(posedge clk) begin
+    if (seq_start && advance) begin
+      seq_check   <= fix_take;
+      seq_basket  <= fix_take ? fix_req.basket : {bg_req.row, BANK_W'(BANK)};
+      seq_epoch   <= ctl.epoch;
+      seq_respond <= bg_req.group;
+      seq_values  <= fix_take ? fix_req.groups : '0;
+    end
+  end
+
   // Bring the chosen request into the common form
-  bank_op_t in_op;
+  bank_op_t   in_op;
+  fix_group_t seq_word;
+
+  assign seq_word = seq_values[seq_group];
 
   always_comb begin
-    in_op = '0;
-    if (bg_take) begin
-      in_op.op             = (bg_req.op == BG_INIT) ? OP_INIT : OP_READ;
+    in_op       = '0;
+    in_op.first = 1'b1;
+    in_op.last  = 1'b1;
+    if (seq_active) begin
+      in_op.op           = seq_check ? OP_CHECK : OP_INIT;
+      in_op.kind         = UPD_FIX;
+      in_op.basket       = seq_basket;
+      in_op.group        = seq_group;
+      in_op.first        = 1'b0;
+      in_op.last         = seq_group == LAST_GROUP;
+      in_op.evaluate     = seq_check;
+      in_op.refresh_only = seq_group != LAST_GROUP;
+      in_op.respond      = !seq_check && (seq_group == seq_respond);
+      in_op.d_nav_bid    = seq_word.nav_bid;
+      in_op.d_nav_ask    = seq_word.nav_ask;
+      in_op.rate_bid     = seq_word.rate_bid;
+      in_op.rate_ask     = seq_word.rate_ask;
+      in_op.order.epoch  = seq_epoch;
+    end else if (bg_take) begin
+      // A row write starts its sequence with the dollar group, which takes the cash
+      if (bg_req.op == BG_INIT) begin
+        in_op.op           = OP_INIT;
+        in_op.kind         = UPD_FIX;
+        in_op.last         = 1'b0;
+        in_op.evaluate     = 1'b1;
+        in_op.refresh_only = 1'b1;
+        in_op.clear_groups = 1'b1;
+        in_op.respond      = bg_req.group == GROUP_W'(DOLLAR_GROUP);
+      end else begin
+        in_op.op      = OP_READ;
+        in_op.group   = bg_req.group;
+        in_op.respond = 1'b1;
+      end
       in_op.basket         = {bg_req.row, BANK_W'(BANK)};
       in_op.d_nav_bid      = ACC_W'($signed(bg_req.cash));
       in_op.d_nav_ask      = ACC_W'($signed(bg_req.cash));
@@ -120,12 +193,17 @@ module sng_accum_bank
         FIX_CHECK: in_op.op = OP_CHECK;
         default:   in_op.op = OP_ABORT;
       endcase
+      if (fix_req.op == FIX_CHECK) begin
+        in_op.last         = 1'b0;
+        in_op.evaluate     = 1'b1;
+        in_op.refresh_only = 1'b1;
+      end
       in_op.kind           = UPD_FIX;
       in_op.basket         = fix_req.basket;
       in_op.pass           = fix_req.pass;
       in_op.swap           = fix_req.swap;
-      in_op.d_nav_bid      = fix_req.nav_bid;
-      in_op.d_nav_ask      = fix_req.nav_ask;
+      in_op.d_nav_bid      = fix_req.groups[DOLLAR_GROUP].nav_bid;
+      in_op.d_nav_ask      = fix_req.groups[DOLLAR_GROUP].nav_ask;
       in_op.d_coverage     = fix_req.coverage;
       in_op.d_bad_critical = fix_req.bad_critical;
       in_op.etf_scaled_bid = fix_req.etf_scaled_bid;
@@ -140,22 +218,33 @@ module sng_accum_bank
       in_op.tick           = upd.kind == UPD_TICK;
       in_op.undo           = upd.kind == UPD_UNDO;
       in_op.basket         = upd.basket;
+      in_op.group          = upd.group;
+      in_op.evaluate       = 1'b1;
       in_op.d_coverage     = COV_W'($signed(upd.cov));
       in_op.d_bad_critical = CRIT_W'($signed(upd.crit));
       in_op.order          = upd.order;
       in_op.slot_first     = upd.slot_first;
       in_op.mark           = upd.mark;
-      // ETF entries overwrite the quote fields and leave the NAV alone
-      if (upd.etf) begin
-        in_op.etf_write      = in_op.tick || in_op.undo || (upd.kind == UPD_BASIS);
-        in_op.etf_scaled_bid = SCALED_W'(upd.prod_bid);
-        in_op.etf_scaled_ask = SCALED_W'(upd.prod_ask);
-        in_op.etf_raw_bid    = upd.raw_bid;
-        in_op.etf_raw_ask    = upd.raw_ask;
-      end else begin
-        in_op.d_nav_bid = ACC_W'($signed(upd.prod_bid));
-        in_op.d_nav_ask = ACC_W'($signed(upd.prod_ask));
-      end
+      // ETF and FX entries overwrite the quote fields or the rates and leave the values alone
+      unique case (upd.entry)
+        ENTRY_ETF: begin
+          in_op.etf_write      = in_op.tick || in_op.undo || (upd.kind == UPD_BASIS);
+          in_op.etf_scaled_bid = SCALED_W'(upd.prod_bid);
+          in_op.etf_scaled_ask = SCALED_W'(upd.prod_ask);
+          in_op.etf_raw_bid    = upd.raw_bid;
+          in_op.etf_raw_ask    = upd.raw_ask;
+        end
+        ENTRY_FX: begin
+          in_op.rate_write = (in_op.tick || in_op.undo || (upd.kind == UPD_BASIS)) &&
+              (upd.group != GROUP_W'(DOLLAR_GROUP));
+          in_op.rate_bid   = upd.raw_bid;
+          in_op.rate_ask   = upd.raw_ask;
+        end
+        default: begin
+          in_op.d_nav_bid = ACC_W'($signed(upd.prod_bid));
+          in_op.d_nav_ask = ACC_W'($signed(upd.prod_ask));
+        end
+      endcase
     end
   end
 
@@ -164,7 +253,7 @@ module sng_accum_bank
     if (!rst_n) begin
       p0_valid <= 1'b0;
     end else if (advance) begin
-      p0_valid <= upd_take || fix_take || bg_take;
+      p0_valid <= upd_take || fix_take || bg_take || seq_active;
     end
   end
 
@@ -183,6 +272,16 @@ module sng_accum_bank
   assign ram_wr_addr = init_done ? basket_row(p2.basket) : sweep_row;
   assign ram_wr_data = init_done ? p2.row : '0;
 
+  group_row_t                    group_rd_data;
+  group_row_t                    group_wr_data;
+  logic       [GROUP_ADDR_W-1:0] group_wr_addr;
+  logic       [GROUP_ADDR_W-1:0] p0_group_addr;
+
+  assign p0_group_addr = group_addr(p0_op.basket, p0_op.group);
+
+  assign group_wr_addr = init_done ? group_addr(p2.basket, p2.group) : sweep_addr;
+  assign group_wr_data = init_done ? p2.values : '0;
+
   sng_ram_1r1w #(
       .DEPTH(BANK_ROWS),
       .WIDTH(ROW_BITS)
@@ -196,6 +295,19 @@ module sng_accum_bank
       .wr_data(ram_wr_data)
   );
 
+  sng_ram_1r1w #(
+      .DEPTH(GROUP_WORDS),
+      .WIDTH(GROUP_ROW_W)
+  ) u_groups (
+      .clk    (clk),
+      .rd_en  (p0_valid && advance),
+      .rd_addr(p0_group_addr),
+      .rd_data(group_rd_data),
+      .wr_en  (ram_wr_en),
+      .wr_addr(group_wr_addr),
+      .wr_data(group_wr_data)
+  );
+
   // Stage 1: merge with the rows still in flight, then apply
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,25 +317,42 @@ module sng_accum_bank
     end
   end
 
+  // Compare the addresses a stage ahead, so the merge selects straight from flops
+  logic row_newer_hit;
+  logic row_older_hit;
+  logic group_newer_hit;
+  logic group_older_hit;
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      p1_op <= p0_op;
+      p1_op           <= p0_op;
+      row_newer_hit   <= p1_valid && (basket_row(p1_op.basket) == basket_row(p0_op.basket));
+      row_older_hit   <= p2_valid && (basket_row(p2.basket) == basket_row(p0_op.basket));
+      group_newer_hit <= p1_valid && (group_addr(p1_op.basket, p1_op.group) == p0_group_addr);
+      group_older_hit <= p2_valid && (group_addr(p2.basket, p2.group) == p0_group_addr);
     end
   end
 
-  logic     [ROW_W-1:0] p1_row;
-  acc_row_t             current;
+  logic       [ROW_W-1:0] p1_row;
+  acc_row_t               current;
+  group_row_t             current_group;
 
   assign p1_row = basket_row(p1_op.basket);
 
-  // The read missed the two newer accesses: the one in stage 2 and the one written at the read's own edge
+  // The read missed the two newer accesses: the one in stage 2 and the one written at the read's own edge. A
+  // group word in flight is taken whole, so updates of one group merge back to back and the newest rates win.
   always_comb begin
-    current = ram_rd_data;
-    if (p3_valid && (p3_row == p1_row)) begin
+    current       = ram_rd_data;
+    current_group = group_rd_data;
+    if (row_newer_hit) begin
+      current = p2.row;
+    end else if (row_older_hit) begin
       current = p3_value;
     end
-    if (p2_valid && (basket_row(p2.basket) == p1_row)) begin
-      current = p2.row;
+    if (group_newer_hit) begin
+      current_group = p2.values;
+    end else if (group_older_hit) begin
+      current_group = p3_group;
     end
   end
 
@@ -232,6 +361,7 @@ module sng_accum_bank
   logic     [BANK_ROWS-1:0]            rebuilding;
   logic     [    SLOTS-1:0]            mask_now;
   acc_row_t                            next_row;
+  group_row_t                          next_group;
   logic     [    SLOTS-1:0]            next_mask;
   logic     [    SLOTS-1:0]            next_pending;
   logic                                next_rebuilding;
@@ -251,15 +381,26 @@ module sng_accum_bank
   logic                                          check_waiting;
   logic                                          check_inside_q;
   capture_t                                      next_capture;
+  capture_t                                      update_capture;
+  capture_group_t                                next_capture_group;
   logic                                          pass_match;
+  logic                                          pass_basket_hit;
+  logic     [BASKET_W-1:0]                       pass_basket_next;
   logic                                          capture_hit;
   logic                                          check_hit;
+  logic                                          check_hit_q;
+  logic                                          group_hit;
+  logic                                          mismatch_q;
+  logic                                          rebuild_q;
   logic                                          mismatch;
   logic                                          rebuild;
 
-  assign pass_match  = capturing_q && (p1_op.basket == pass_basket_q);
+  assign pass_match  = capturing_q && pass_basket_hit;
   assign capture_hit = pass_match && p1_op.mark.valid && (p1_op.mark.pass == pass_q);
   assign check_hit   = pass_match && (p1_op.pass == pass_q);
+
+  // The first access of a check closes the pass, so the later ones use the match it found
+  assign group_hit   = p1_op.first ? check_hit : check_hit_q;
 
   // Restart a released slot's count change in the open pass, because the change belongs to a use of the slot that
   // has ended. The scrubber restarts its read count for the slot a few cycles after the release, once the reads of
@@ -278,7 +419,7 @@ module sng_accum_bank
       check_inside_q <= 1'b0;
     end else if (fix_take && (fix.req.op == FIX_CHECK)) begin
       check_inside_q <= 1'b1;
-    end else if (p1_valid && advance && (p1_op.op == OP_CHECK)) begin
+    end else if (p1_valid && advance && (p1_op.op == OP_CHECK) && p1_op.first) begin
       check_inside_q <= 1'b0;
     end
   end
@@ -286,7 +427,7 @@ module sng_accum_bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_drop_q <= '0;
-    end else if (p1_valid && advance && (p1_op.op == OP_CHECK)) begin
+    end else if (p1_valid && advance && (p1_op.op == OP_CHECK) && p1_op.first) begin
       held_drop_q <= '0;
     end else if (check_waiting) begin
       held_drop_q <= held_drop_q | recent;
@@ -303,22 +444,48 @@ module sng_accum_bank
   end
 
   sng_accum_update u_update (
-      .op            (p1_op),
-      .row_in        (current),
-      .mask_in       (mask_now),
-      .rebuilding_in (rebuilding[p1_row]),
-      .capture_hit   (capture_hit),
-      .check_hit     (check_hit),
-      .capture_in    (capture_now),
-      .dropped_in    (dropped_now),
-      .row_out       (next_row),
-      .mask_out      (next_mask),
-      .pending_out   (next_pending),
-      .rebuilding_out(next_rebuilding),
-      .capture_out   (next_capture),
-      .mismatch      (mismatch),
-      .rebuild       (rebuild)
+      .op               (p1_op),
+      .row_in           (current),
+      .group_in         (current_group),
+      .mask_in          (mask_now),
+      .rebuilding_in    (rebuilding[p1_row]),
+      .capture_hit      (capture_hit),
+      .check_hit        (group_hit),
+      .capture_in       (capture_now),
+      .capture_group_in (capture_now.groups[p1_op.group]),
+      .dropped_in       (dropped_now),
+      .row_out          (next_row),
+      .group_out        (next_group),
+      .mask_out         (next_mask),
+      .pending_out      (next_pending),
+      .rebuilding_out   (next_rebuilding),
+      .capture_out      (update_capture),
+      .capture_group_out(next_capture_group),
+      .mismatch         (mismatch),
+      .rebuild          (rebuild)
   );
+
+  always_comb begin
+    next_capture                     = update_capture;
+    next_capture.groups[p1_op.group] = next_capture_group;
+  end
+
+  // Gather the answer of a check over its group accesses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_hit_q <= 1'b0;
+      mismatch_q  <= 1'b0;
+      rebuild_q   <= 1'b0;
+    end else if (p1_valid && advance && (p1_op.op == OP_CHECK)) begin
+      if (p1_op.first) begin
+        check_hit_q <= check_hit;
+        mismatch_q  <= mismatch;
+        rebuild_q   <= rebuild;
+      end else begin
+        mismatch_q <= mismatch_q || mismatch;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -340,6 +507,16 @@ module sng_accum_bank
     end
   end
 
+  // Compare with the pass basket a stage ahead, taking an open about to apply, because the capture row's select
+  // fans out too widely to follow a compare in the update stage
+  assign pass_basket_next = (p1_valid && (p1_op.op == OP_OPEN)) ? p1_op.basket : pass_basket_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      pass_basket_hit <= p0_op.basket == pass_basket_next;
+    end
+  end
+
   // A pass captures from its open until its check or abort
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -354,7 +531,9 @@ module sng_accum_bank
           pass_q        <= p1_op.pass;
         end
         OP_CHECK, OP_ABORT: begin
-          capturing_q <= 1'b0;
+          if (p1_op.first) begin
+            capturing_q <= 1'b0;
+          end
         end
         default: begin
         end
@@ -406,17 +585,22 @@ module sng_accum_bank
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      p2.evaluate     <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK);
-      p2.background   <= (p1_op.op == OP_READ) || (p1_op.op == OP_INIT);
+      p2.evaluate     <= p1_op.evaluate;
+      p2.background   <= p1_op.respond;
       p2.write        <= (p1_op.op == OP_UPDATE) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_INIT);
-      p2.fix          <= (p1_op.op == OP_OPEN) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_ABORT);
+      p2.fix          <= ((p1_op.op == OP_OPEN) || (p1_op.op == OP_CHECK) || (p1_op.op == OP_ABORT)) && p1_op.last;
       p2.fix_op       <= p1_fix_op;
-      p2.mismatch     <= (p1_op.op == OP_CHECK) && mismatch;
-      p2.rebuild      <= ((p1_op.op == OP_CHECK) && rebuild) || ((p1_op.op == OP_OPEN) && next_rebuilding);
+      p2.mismatch     <= (p1_op.op == OP_CHECK) && (mismatch || (!p1_op.first && mismatch_q));
+      p2.rebuild      <= ((p1_op.op == OP_CHECK) && (p1_op.first ? rebuild : rebuild_q)) ||
+          ((p1_op.op == OP_OPEN) && next_rebuilding);
       p2.kind         <= p1_op.kind;
       p2.basket       <= p1_op.basket;
+      p2.group        <= p1_op.group;
+      p2.refresh_only <= p1_op.refresh_only;
+      p2.clear_groups <= p1_op.clear_groups;
       p2.order        <= p1_op.order;
       p2.row          <= next_row;
+      p2.values       <= next_group;
       p2.slot_mask    <= next_mask;
       p2.slot_pending <= next_pending;
       p2.rebuilding   <= next_rebuilding || ecc_ctl.rebuild_all;
@@ -430,17 +614,20 @@ module sng_accum_bank
 
   // Keep the row written at the last edge for the next read
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p3_valid <= 1'b0;
-    end else if (advance) begin
-      p3_valid <= p2_valid;
+    if (advance) begin
+      p3_value <= p2.row;
+      p3_group <= p2.values;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      p3_row   <= basket_row(p2.basket);
-      p3_value <= p2.row;
+  // Read the dollar group's rates as one
+  group_row_t shown;
+
+  always_comb begin
+    shown = p2.values;
+    if (p2.group == GROUP_W'(DOLLAR_GROUP)) begin
+      shown.rate_bid = RATE_ONE;
+      shown.rate_ask = RATE_ONE;
     end
   end
 
@@ -449,10 +636,10 @@ module sng_accum_bank
   always_comb begin
     eval.kind           = p2.kind;
     eval.basket         = p2.basket;
-    eval.nav_bid_sum    = p2.row.nav_bid_sum;
-    eval.nav_bid_carry  = p2.row.nav_bid_carry;
-    eval.nav_ask_sum    = p2.row.nav_ask_sum;
-    eval.nav_ask_carry  = p2.row.nav_ask_carry;
+    eval.group          = p2.group;
+    eval.refresh_only   = p2.refresh_only;
+    eval.clear_groups   = p2.clear_groups;
+    eval.values         = shown;
     eval.etf_scaled_bid = p2.row.etf_scaled_bid;
     eval.etf_scaled_ask = p2.row.etf_scaled_ask;
     eval.etf_raw_bid    = p2.row.etf_raw_bid;
@@ -470,8 +657,9 @@ module sng_accum_bank
 
   // Background response
   always_comb begin
-    bg.rsp_valid      = p2_valid && p2.background;
+    bg.rsp_valid      = p2_valid && p2.background && advance;
     bg.rsp.row        = p2.row;
+    bg.rsp.group      = shown;
     bg.rsp.slot_mask  = p2.slot_mask;
     bg.rsp.rebuilding = p2.rebuilding;
   end
@@ -485,10 +673,13 @@ module sng_accum_bank
   // Work held per epoch
   always_comb begin
     drain.busy = '0;
-    if (p0_valid && (p0_op.op == OP_UPDATE || p0_op.op == OP_CHECK)) begin
+    if (seq_active && seq_check) begin
+      drain.busy[seq_epoch] = 1'b1;
+    end
+    if (p0_valid && p0_op.evaluate) begin
       drain.busy[p0_op.order.epoch] = 1'b1;
     end
-    if (p1_valid && (p1_op.op == OP_UPDATE || p1_op.op == OP_CHECK)) begin
+    if (p1_valid && p1_op.evaluate) begin
       drain.busy[p1_op.order.epoch] = 1'b1;
     end
     if (p2_valid && p2.evaluate) begin

@@ -9,6 +9,9 @@ module sng_accum_bank_chk
     input logic                       rst_n,
     input logic                       init_done,
     input logic                       upd_take,
+    input logic                       issue_eval,
+    input logic        [BASKET_W-1:0] issue_basket,
+    input upd_kind_e                  issue_kind,
     // Only the basket, kind, slot and mark are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input upd_t                       upd,
@@ -36,7 +39,7 @@ module sng_accum_bank_chk
 
   localparam int unsigned DEPTH = 4;
 
-  // Track accepted updates and checks in order
+  // Track the accesses that evaluate, in order
   logic [DEPTH-1:0][BASKET_W-1:0] basket_queue;
   upd_kind_e [DEPTH-1:0]          kind_queue;
   logic [      1:0]               head;
@@ -44,10 +47,8 @@ module sng_accum_bank_chk
   logic [      2:0]               outstanding;
   logic [      2:0]               bg_outstanding;
   logic                           eval_take;
-  logic                           check_take;
 
-  assign eval_take  = eval_valid && eval_ready;
-  assign check_take = fix_take && (fix.op == FIX_CHECK);
+  assign eval_take = eval_valid && eval_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -56,15 +57,15 @@ module sng_accum_bank_chk
       outstanding    <= '0;
       bg_outstanding <= '0;
     end else begin
-      if (upd_take || check_take) begin
-        basket_queue[tail] <= upd_take ? upd.basket : fix.basket;
-        kind_queue[tail]   <= upd_take ? upd.kind : UPD_FIX;
+      if (issue_eval) begin
+        basket_queue[tail] <= issue_basket;
+        kind_queue[tail]   <= issue_kind;
         tail               <= tail + 1'b1;
       end
       if (eval_take) begin
         head <= head + 1'b1;
       end
-      outstanding    <= outstanding + 3'(upd_take || check_take) - 3'(eval_take);
+      outstanding    <= outstanding + 3'(issue_eval) - 3'(eval_take);
       bg_outstanding <= bg_outstanding + 3'(bg_take) - 3'(bg_rsp_valid);
     end
   end
@@ -107,7 +108,7 @@ module sng_accum_bank_chk
     end
   end
 
-  // Every accepted update and check gives exactly one evaluation, in order
+  // Every access that evaluates gives exactly one evaluation, in order
   a_eval_has_update :
   assert property (@(posedge clk) disable iff (!rst_n)
     eval_take |-> (outstanding != '0) && (eval.basket == basket_queue[head]) && (eval.kind == kind_queue[head]));
@@ -274,6 +275,9 @@ bind sng_accum_bank sng_accum_bank_chk #(
     .rst_n(rst_n),
     .init_done(init_done),
     .upd_take(upd_take),
+    .issue_eval(advance && (upd_take || fix_take || bg_take || seq_active) && in_op.evaluate),
+    .issue_basket(in_op.basket),
+    .issue_kind(in_op.kind),
     .upd(upd),
     .fix_take(fix_take),
     .fix(fix_req),

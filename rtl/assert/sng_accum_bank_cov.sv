@@ -12,7 +12,16 @@ module sng_accum_bank_cov #(
     input logic rebuild_check,
     input logic basis_apply,
     input logic basis_etf,
-    input logic basis_capture
+    input logic basis_capture,
+    input logic group_newer_hit,
+    input logic group_older_hit,
+    input logic update_apply,
+    input logic rate_apply,
+    input logic rate_capture,
+    input logic check_apply,
+    input logic check_first,
+    input logic check_mismatch,
+    input logic init_apply
 );
 
   typedef enum int unsigned {
@@ -62,6 +71,30 @@ module sng_accum_bank_cov #(
   c_basis_etf_captured :
   cover property (@(posedge clk) disable iff (!rst_n) basis_apply && basis_etf && basis_capture);
 
+  // Updates of one group merging in flight, and of another group of the same basket
+  c_group_merge_newer :
+  cover property (@(posedge clk) disable iff (!rst_n) update_apply && group_newer_hit);
+
+  c_group_merge_older :
+  cover property (@(posedge clk) disable iff (!rst_n) update_apply && group_older_hit && !group_newer_hit);
+
+  c_row_merge_other_group :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    update_apply && (newer_hit || older_hit) && !group_newer_hit && !group_older_hit);
+
+  // Rates written, also into the capture row, and a foreign group that a check finds wrong
+  c_rate_written :
+  cover property (@(posedge clk) disable iff (!rst_n) rate_apply);
+
+  c_rate_captured :
+  cover property (@(posedge clk) disable iff (!rst_n) rate_apply && rate_capture);
+
+  c_check_group_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) check_apply && !check_first && check_mismatch);
+
+  c_init_sequence :
+  cover property (@(posedge clk) disable iff (!rst_n) init_apply);
+
 endmodule
 
 bind sng_accum_bank sng_accum_bank_cov #(
@@ -70,11 +103,20 @@ bind sng_accum_bank sng_accum_bank_cov #(
     .clk      (clk),
     .rst_n    (rst_n),
     .apply    (p1_valid && advance),
-    .newer_hit(p2_valid && (basket_row(p2.basket) == p1_row)),
-    .older_hit(p3_valid && (p3_row == p1_row)),
+    .newer_hit(row_newer_hit),
+    .older_hit(row_older_hit),
     .rebuild_all(ecc_ctl.rebuild_all),
     .rebuild_check(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_CHECK) && !p1_op.swap && rebuild),
     .basis_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_UPDATE) && (p1_op.kind == sng_pkg::UPD_BASIS)),
     .basis_etf(p1_op.etf_write),
-    .basis_capture(capture_hit)
+    .basis_capture(capture_hit),
+    .group_newer_hit(group_newer_hit),
+    .group_older_hit(group_older_hit),
+    .update_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_UPDATE)),
+    .rate_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_UPDATE) && p1_op.rate_write),
+    .rate_capture(capture_hit),
+    .check_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_CHECK)),
+    .check_first(p1_op.first),
+    .check_mismatch(mismatch),
+    .init_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_INIT) && p1_op.last)
 );
