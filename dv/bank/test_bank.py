@@ -8,13 +8,16 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
+from bank_layouts import BG_REQ, BG_RSP, ENTRY_ETF, ENTRY_FX, ENTRY_NORMAL, EVAL, FIX, FX_GROUPS, RATE_ONE, UPD
 from bank_model import BankModel, BANKS, RELEASE_WINDOW, ROWS, apply_update
-from bank_types import (ACC_BITS, BG_INIT, BG_READ, BG_REQ, BG_RSP, COV_BITS, CRIT_BITS, EVAL, FIX, FIX_ABORT,
-                        FIX_CHECK, FIX_DONE, FIX_OPEN, SLOT_COUNT_BITS, SLOT_SPEC, SLOTS, UPD, UPD_BASIS, UPD_STATUS,
-                        UPD_TICK, UPD_UNDO, nav_value, pack_slot_counts, slot_counts, to_signed, to_unsigned)
+from bank_types import (ACC_BITS, BG_INIT, BG_READ, COV_BITS, CRIT_BITS, FIX_ABORT, FIX_CHECK, FIX_DONE, FIX_OPEN,
+                        SLOT_COUNT_BITS, SLOT_SPEC, SLOTS, UPD_BASIS, UPD_FIX, UPD_STATUS, UPD_TICK, UPD_UNDO,
+                        nav_value, pack_slot_counts, slot_counts, to_signed, to_unsigned)
 
 BANK = 3
 WATCHDOG = 2000
+# The reset sweep clears every group word, one a cycle
+SWEEP_CYCLES = ROWS * FX_GROUPS
 
 
 def log(dut, text):
@@ -101,7 +104,7 @@ class BankBench:
         dut.rst_n.value = 1
 
     async def wait_init(self):
-        for _ in range(400):
+        for _ in range(SWEEP_CYCLES + 16):
             await RisingEdge(self.dut.clk)
             if int(self.dut.init_done.value):
                 return
@@ -117,11 +120,17 @@ class BankBench:
 
     def compare_eval(self, got_word, expected):
         got = EVAL.unpack(got_word)
+        values = got["values"]
         result = {
             "kind": got["kind"],
             "basket": got["basket"],
-            "nav_bid": nav_value(got["nav_bid_sum"], got["nav_bid_carry"]),
-            "nav_ask": nav_value(got["nav_ask_sum"], got["nav_ask_carry"]),
+            "group": got["group"],
+            "refresh_only": got["refresh_only"],
+            "clear_groups": got["clear_groups"],
+            "nav_bid": nav_value(values["bid_sum"], values["bid_carry"]),
+            "nav_ask": nav_value(values["ask_sum"], values["ask_carry"]),
+            "rate_bid": values["rate_bid"],
+            "rate_ask": values["rate_ask"],
             "etf_scaled_bid": got["etf_scaled_bid"],
             "etf_scaled_ask": got["etf_scaled_ask"],
             "etf_raw_bid": got["etf_raw_bid"],
@@ -133,16 +142,26 @@ class BankBench:
             "rebuilding": got["rebuilding"],
             "order": got["order"],
         }
+        expected = dict(expected)
+        # Take out the slots released between a check's first access and this one's
+        if "released_after" in expected:
+            applied, group = expected.pop("released_after")
+            released = self.model.released_between(applied + 1, applied + group)
+            expected["slot_mask"] &= ~released
+            expected["slot_pending"] &= ~released
         for key, value in expected.items():
-            self.check(result[key] == value, f"evaluation of basket {expected['basket']}: {key} is {result[key]}, "
-                                             f"model {value}")
+            self.check(result[key] == value, f"evaluation of basket {expected['basket']} group "
+                                             f"{expected['group']}: {key} is {result[key]}, model {value}")
 
     def compare_rsp(self, got_word, expected):
         got = BG_RSP.unpack(got_word)
         row = got["row"]
+        values = got["group"]
         result = {
-            "nav_bid": nav_value(row["nav_bid_sum"], row["nav_bid_carry"]),
-            "nav_ask": nav_value(row["nav_ask_sum"], row["nav_ask_carry"]),
+            "nav_bid": nav_value(values["bid_sum"], values["bid_carry"]),
+            "nav_ask": nav_value(values["ask_sum"], values["ask_carry"]),
+            "rate_bid": values["rate_bid"],
+            "rate_ask": values["rate_ask"],
             "etf_scaled_bid": row["etf_scaled_bid"],
             "etf_scaled_ask": row["etf_scaled_ask"],
             "etf_raw_bid": row["etf_raw_bid"],
@@ -209,13 +228,16 @@ class BankBench:
                     self.release_cycle = self.cycle
                     released = True
                 # The bank applies a command in the cycle after it takes it
-                evaluation, done = self.model.fix(item, self.epoch, self.cycle + 1, self.fix.offered)
-                if evaluation is not None:
+                evaluations, done = self.model.fix(item, self.epoch, self.cycle + 1, self.fix.offered)
+                for evaluation in evaluations:
                     self.expected_evals.append((evaluation, self.cycle, self.epoch))
                 self.expected_dones.append(done)
                 self.fix.current = None
             if self.bg.taken():
-                self.expected_rsps.append(self.model.background(self.bg.current))
+                response, evaluation = self.model.background(self.bg.current, self.epoch)
+                self.expected_rsps.append(response)
+                if evaluation is not None:
+                    self.expected_evals.append((evaluation, self.cycle, self.epoch))
                 self.bg_waits.append(self.cycle - self.bg_started)
                 self.bg.current = None
                 self.bg_started = None
@@ -304,12 +326,16 @@ def marked(number):
     return {"valid": 1, "pass": number}
 
 
-def random_update(rng, basket, kind=UPD_TICK, spec=False, slot=0, epoch=0, tag=0, etf=False, big=True, mark=None):
+def random_update(rng, basket, kind=UPD_TICK, spec=False, slot=0, epoch=0, tag=0, etf=False, big=True, mark=None,
+                  group=0, entry=None):
     limit = (1 << 64) if big else (1 << 40)
+    if entry is None:
+        entry = ENTRY_ETF if etf else ENTRY_NORMAL
     return {
         "kind": kind,
         "basket": basket,
-        "etf": int(etf),
+        "entry": entry,
+        "group": 0 if entry == ENTRY_ETF else group,
         "prod_bid": rng.randrange(-limit, limit),
         "prod_ask": rng.randrange(-limit, limit),
         "raw_bid": rng.randrange(1 << 32),
@@ -337,8 +363,8 @@ def check_pass(basket, number, row, swap=0, counts=None):
         "basket": basket,
         "pass": number,
         "swap": swap,
-        "nav_bid": row.nav_bid,
-        "nav_ask": row.nav_ask,
+        "groups": [{"nav_bid": values.bid, "nav_ask": values.ask, "rate_bid": values.rate_bid,
+                    "rate_ask": values.rate_ask} for values in row.groups],
         "coverage": row.coverage,
         "bad_critical": row.bad_critical,
         "etf_scaled_bid": row.scaled_bid,
@@ -349,14 +375,22 @@ def check_pass(basket, number, row, swap=0, counts=None):
     }
 
 
+def random_group(rng):
+    return {"nav_bid": rng.randrange(1 << ACC_BITS), "nav_ask": rng.randrange(1 << ACC_BITS),
+            "rate_bid": rng.randrange(1 << 32), "rate_ask": rng.randrange(1 << 32)}
+
+
 def random_check(rng, basket, number, swap=0):
+    # Draw the foreign groups from a generator of their own, so the tests' sequences stay as they were
+    dollar = {"nav_bid": rng.randrange(1 << ACC_BITS), "nav_ask": rng.randrange(1 << ACC_BITS),
+              "rate_bid": 0, "rate_ask": 0}
+    extra = random.Random(f"check {basket} {number} {swap} {dollar['nav_bid']}")
     return {
         "op": FIX_CHECK,
         "basket": basket,
         "pass": number,
         "swap": swap,
-        "nav_bid": rng.randrange(1 << ACC_BITS),
-        "nav_ask": rng.randrange(1 << ACC_BITS),
+        "groups": [dollar] + [random_group(extra) for _ in range(1, FX_GROUPS)],
         "coverage": rng.randrange(1 << COV_BITS),
         "bad_critical": rng.randrange(1 << CRIT_BITS),
         "etf_scaled_bid": rng.randrange(1 << 64),
@@ -382,6 +416,8 @@ async def start(dut, seed):
     await bench.reset()
     cocotb.start_soon(bench.run())
     await bench.wait_init()
+    # Restart the generator, so the tests' sequences do not depend on the length of the sweep
+    bench.rng.seed(seed)
     log(dut, "reset sweep done")
     return bench
 
@@ -474,7 +510,7 @@ async def test_short_leg_through_zero(dut):
         update = random_update(rng, target)
         update["prod_bid"] = weight * delta
         update["prod_ask"] = weight * (delta + 100)
-        update["etf"] = 0
+        update["entry"] = ENTRY_NORMAL
         bench.upd.queue.append(update)
     await bench.drain("short leg through zero")
     assert to_signed(bench.model.rows[9].nav_bid, ACC_BITS) < 0, "the short leg did not take the NAV below zero"
@@ -494,7 +530,7 @@ async def test_short_leg_through_zero(dut):
             update = random_update(rng, target)
             update["prod_bid"] = sign * rng.randrange(1 << 62, 1 << 64)
             update["prod_ask"] = -update["prod_bid"]
-            update["etf"] = 0
+            update["entry"] = ENTRY_NORMAL
             bench.upd.queue.append(update)
         await bench.drain(f"wrap from {start_value:#x}")
         final = to_signed(bench.model.rows[9].nav_bid, ACC_BITS)
@@ -608,7 +644,7 @@ async def test_reset_mid_traffic(dut):
             assert int(dut.init_done.value), "update taken before the reset sweep ended"
             break
         waited += 1
-        assert waited < 400, "update offered after reset was never taken"
+        assert waited < SWEEP_CYCLES + 16, "update offered after reset was never taken"
     log(dut, f"first update taken {waited} cycles after reset")
     bench.upd.current = first
     bench.expected_evals.append((bench.model.update(first), bench.cycle, 0))
@@ -1310,7 +1346,8 @@ def basis_update(rng, basket, etf=False, mark=None, epoch=0):
     return {
         "kind": UPD_BASIS,
         "basket": basket,
-        "etf": int(etf),
+        "entry": ENTRY_ETF if etf else ENTRY_NORMAL,
+        "group": 0,
         "prod_bid": prod_bid,
         "prod_ask": prod_ask,
         "raw_bid": raw_bid,
@@ -1396,4 +1433,297 @@ async def test_basis_in_pass(dut):
         assert found == int(not marked_basis), f"round {rnd}: mismatch {found}, basis marked {marked_basis}"
         log(dut, f"round {rnd}: basis {'marked' if marked_basis else 'unmarked'}, mismatch {found}")
     await bench.read_all("final read")
+    bench.running = False
+
+
+def group_update(rng, basket, group, kind=UPD_TICK, entry=ENTRY_NORMAL, mark=None, big=False, spec=False, slot=0,
+                 epoch=0):
+    """An update of one group: products for a normal entry, new rates for an FX entry."""
+    update = random_update(rng, basket, kind=kind, spec=spec, slot=slot, epoch=epoch, big=big, mark=mark,
+                           group=group, entry=entry)
+    if entry == ENTRY_FX:
+        update["prod_bid"] = update["prod_ask"] = 0
+        update["cov"] = 0
+        update["raw_bid"] = rng.randrange(50_000_000, 200_000_000)
+        update["raw_ask"] = update["raw_bid"] + rng.randrange(100_000)
+    if kind == UPD_BASIS:
+        update["order"]["spec"] = 0
+        update["slot_first"] = 0
+    return update
+
+
+def read_groups(bench, row):
+    for group in range(FX_GROUPS):
+        bench.bg.queue.append({"op": BG_READ, "row": row, "group": group})
+
+
+def assert_one_a_cycle(bench, first, count, label):
+    taken = bench.upd_cycles[first:]
+    assert len(taken) == count, f"{label}: {len(taken)} updates taken, {count} sent"
+    assert taken == list(range(taken[0], taken[0] + count)), f"{label}: a cycle went without an update"
+
+
+@cocotb.test()
+async def test_group_merges_back_to_back(dut):
+    """Updates of one basket back to back in every group pattern merge in the pipeline, one a cycle."""
+    bench = await start(dut, 151)
+    rng = bench.rng
+    row = 17
+    basket = basket_of(row)
+    patterns = {
+        "same group": lambda index: 3,
+        "every group in turn": lambda index: index % FX_GROUPS,
+        "two groups alternating": lambda index: (2, 5)[index % 2],
+        "group pairs": lambda index: (1, 1, 6, 6)[index % 4],
+        "dollar and one foreign group": lambda index: (0, 7, 7)[index % 3],
+    }
+    for name, pattern in patterns.items():
+        for distance in range(1, 5):
+            first = len(bench.upd_cycles)
+            count = 0
+            for index in range(24):
+                bench.upd.queue.append(group_update(rng, basket, pattern(index), big=True))
+                count += 1
+                # Updates of other baskets, some in the same group, put the basket's updates apart
+                for other in range(distance - 1):
+                    bench.upd.queue.append(group_update(rng, basket_of((row + 1 + other) % ROWS),
+                                                        pattern(index), big=True))
+                    count += 1
+            await bench.drain(f"{name}, distance {distance}")
+            assert_one_a_cycle(bench, first, count, f"{name}, distance {distance}")
+        stray = [lat for lat in bench.latencies if lat != 3]
+        assert not stray, f"{name}: latency with no backpressure must be 3 cycles, saw {sorted(set(stray))}"
+    bench.eval_ready_rate = 0.6
+    for name, pattern in patterns.items():
+        for index in range(32):
+            bench.upd.queue.append(group_update(rng, basket, pattern(index), big=True))
+        await bench.drain(f"{name} with resolver backpressure")
+    bench.eval_ready_rate = 1.0
+    read_groups(bench, row)
+    await bench.drain("read every group")
+    filled = sum(1 for values in bench.model.rows[row].groups if values.bid)
+    log(dut, f"{filled} groups of the basket hold values")
+    assert filled == FX_GROUPS, "a group was never updated"
+    bench.running = False
+
+
+@cocotb.test()
+async def test_fx_rates(dut):
+    """FX updates overwrite their group's rates, the newest winning over those in flight, status-only FX updates
+    and normal updates leave them, an undo restores the committed rates and a basis walk writes them."""
+    bench = await start(dut, 157)
+    rng = bench.rng
+    row = 33
+    basket = basket_of(row)
+    for rnd in range(12):
+        group = 1 + rnd % (FX_GROUPS - 1)
+        # Commit a rate, then a speculative tick and its undo with the committed rates
+        committed = group_update(rng, basket, group, kind=UPD_BASIS, entry=ENTRY_FX)
+        bench.upd.queue.append(committed)
+        bench.upd.queue.append(group_update(rng, basket, group))
+        tick = group_update(rng, basket, group, entry=ENTRY_FX, spec=True, slot=rnd % SLOTS)
+        bench.upd.queue.append(tick)
+        status = group_update(rng, basket, group, kind=UPD_STATUS, entry=ENTRY_FX)
+        bench.upd.queue.append(status)
+        bench.upd.queue.append(group_update(rng, basket, group, big=True))
+        await bench.drain(f"round {rnd}: tick on group {group}")
+        values = bench.model.rows[row].groups[group]
+        assert (values.rate_bid, values.rate_ask) == (tick["raw_bid"], tick["raw_ask"]), \
+            f"round {rnd}: the status-only or normal update changed the rates"
+        undo = group_update(rng, basket, group, kind=UPD_UNDO, entry=ENTRY_FX, spec=True, slot=rnd % SLOTS)
+        undo["raw_bid"], undo["raw_ask"] = committed["raw_bid"], committed["raw_ask"]
+        bench.upd.queue.append(undo)
+        await bench.drain(f"round {rnd}: undo on group {group}")
+        assert (values.rate_bid, values.rate_ask) == (committed["raw_bid"], committed["raw_ask"])
+
+        # Rates back to back on one group and on neighbours, with normal updates of the group between
+        first = len(bench.upd_cycles)
+        burst = []
+        for index in range(12):
+            target = group if index % 3 != 2 else 1 + (group % (FX_GROUPS - 1))
+            entry = ENTRY_FX if index % 4 != 3 else ENTRY_NORMAL
+            burst.append(group_update(rng, basket, target, entry=entry))
+        bench.upd.queue.extend(burst)
+        await bench.drain(f"round {rnd}: rate burst")
+        assert_one_a_cycle(bench, first, len(burst), f"round {rnd}: rate burst")
+        newest = [update for update in burst if update["group"] == group and update["entry"] == ENTRY_FX][-1]
+        assert (values.rate_bid, values.rate_ask) == (newest["raw_bid"], newest["raw_ask"]), \
+            f"round {rnd}: the newest rates did not win"
+        read_groups(bench, row)
+        await bench.drain(f"round {rnd}: read back")
+    bench.running = False
+
+
+def truth_with(snapshot, updates):
+    """The model row at the open plus the given updates, as a recompute finds it."""
+    return unmarked_truth(snapshot, updates)
+
+
+@cocotb.test()
+async def test_check_groups(dut):
+    """A check compares every group's values and rates, finds a mismatch in any one of them, corrects it, keeps
+    captured values and rates, and sends eight evaluations of kind FIX."""
+    bench = await start(dut, 163)
+    rng = bench.rng
+    row = 44
+    basket = basket_of(row)
+    for group in range(FX_GROUPS):
+        bench.upd.queue.append(group_update(rng, basket, group, big=True))
+        if group:
+            bench.upd.queue.append(group_update(rng, basket, group, kind=UPD_BASIS, entry=ENTRY_FX))
+    await bench.drain("history")
+    fields = ("bid", "ask", "rate_bid", "rate_ask")
+    for rnd in range(40):
+        number = rnd % 16
+        bench.fix.queue.append(open_pass(basket, number, swap=int(rnd % 5 == 4)))
+        await bench.drain(f"round {rnd}: open")
+        snapshot = bench.snapshots[basket]
+
+        # Unmarked changes count in the recompute, marked ones go to the capture row
+        missed = [group_update(rng, basket, rng.randrange(FX_GROUPS)) for _ in range(3)]
+        missed.append(group_update(rng, basket, 1 + rng.randrange(FX_GROUPS - 1), entry=ENTRY_FX))
+        bench.upd.queue.extend(missed)
+        captured_group = 1 + rng.randrange(FX_GROUPS - 1)
+        marked_fx = rnd % 2 == 0
+        caught = [group_update(rng, basket, rng.randrange(FX_GROUPS), mark=marked(number)) for _ in range(4)]
+        if marked_fx:
+            caught.append(group_update(rng, basket, captured_group, entry=ENTRY_FX, mark=marked(number)))
+        bench.upd.queue.extend(caught)
+        await bench.drain(f"round {rnd}: updates in the pass")
+        truth = truth_with(snapshot, missed)
+
+        # Put one field of one group off by a bit, low or high
+        wrong_group = rng.randrange(FX_GROUPS)
+        wrong = fields[rnd % len(fields)] if rnd < 32 else None
+        if wrong is not None:
+            width = ACC_BITS if wrong in ("bid", "ask") else 32
+            bit = 0 if rnd % 8 < 4 else width - 1
+            setattr(truth.groups[wrong_group], wrong, getattr(truth.groups[wrong_group], wrong) ^ (1 << bit))
+        before = bench.evals
+        bench.fix.queue.append(check_pass(basket, number, truth, swap=int(rnd % 5 == 4)))
+        await bench.drain(f"round {rnd}: check")
+        found = check_answers(bench)[-1]["mismatch"]
+        # The dollar group keeps no rates, and captured rates stand for the command's
+        hidden = wrong in ("rate_bid", "rate_ask") and \
+            (wrong_group == 0 or (marked_fx and wrong_group == captured_group))
+        expected = int(wrong is not None and not hidden)
+        log(dut, f"round {rnd}: {wrong or 'no'} field of group {wrong_group} wrong"
+                 f"{', hidden' if hidden else ''}, mismatch {found}")
+        assert found == expected, f"round {rnd}: mismatch {found}, expected {expected}"
+        assert bench.evals - before == FX_GROUPS, f"round {rnd}: {bench.evals - before} evaluations for a check"
+        read_groups(bench, row)
+        await bench.drain(f"round {rnd}: read back")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_check_among_traffic(dut):
+    """Checks with random groups among updates of every group under resolver backpressure, with captures."""
+    bench = await start(dut, 167)
+    rng = bench.rng
+    rows = (50, 51, 52)
+    for rnd in range(24):
+        row = rng.choice(rows)
+        basket = basket_of(row)
+        number = rnd % 16
+        bench.eval_ready_rate = (1.0, 0.7, 0.4)[rnd % 3]
+        bench.fix.queue.append(open_pass(basket, number, swap=rng.randrange(2)))
+        for _ in range(12):
+            target = basket_of(rng.choice(rows))
+            entry = rng.choice((ENTRY_NORMAL, ENTRY_NORMAL, ENTRY_FX, ENTRY_ETF))
+            group = 0 if entry == ENTRY_ETF else (1 + rng.randrange(FX_GROUPS - 1) if entry == ENTRY_FX
+                                                   else rng.randrange(FX_GROUPS))
+            kind = rng.choice((UPD_TICK, UPD_TICK, UPD_UNDO, UPD_STATUS, UPD_BASIS))
+            bench.upd.queue.append(group_update(rng, target, group, kind=kind, entry=entry,
+                                                mark=rng.choice((None, marked(number))), big=True))
+        bench.fix.queue.append(random_check(rng, basket, number, swap=rng.randrange(2)))
+        bench.bg.queue.append({"op": BG_READ, "row": row, "group": rng.randrange(FX_GROUPS)})
+        await bench.drain(f"round {rnd}: check among traffic")
+    bench.eval_ready_rate = 1.0
+    for row in rows:
+        read_groups(bench, row)
+    await bench.drain("read back")
+    log(dut, f"{bench.model.captured} updates captured, {len(check_answers(bench))} checks")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_host_write_clears_groups(dut):
+    """A row write sets the dollar group to the cash, clears every other group and every rate, sends one
+    evaluation of the dollar group that refreshes and clears the groups, and answers with the group asked for."""
+    bench = await start(dut, 173)
+    rng = bench.rng
+    rows = (60, 61)
+    for rnd in range(16):
+        row = rows[rnd % 2]
+        basket = basket_of(row)
+        for group in range(FX_GROUPS):
+            bench.upd.queue.append(group_update(rng, basket, group, big=True))
+            if group:
+                bench.upd.queue.append(group_update(rng, basket, group, entry=ENTRY_FX))
+        await bench.drain(f"round {rnd}: groups filled")
+        cash = rng.randrange(-(1 << 63), 1 << 63)
+        bench.eval_ready_rate = 1.0 if rnd < 8 else 0.5
+        before = bench.evals
+        bench.bg.queue.append({"op": BG_INIT, "row": row, "group": rnd % FX_GROUPS, "cash": cash,
+                               "bad_critical": rng.randrange(4), "rebuilding": rnd % 3 == 0})
+        # Updates right behind the write find the cleared groups
+        for index in range(4):
+            bench.upd.queue.append(group_update(rng, basket, (rnd + index) % FX_GROUPS))
+        await bench.drain(f"round {rnd}: row write answering group {rnd % FX_GROUPS}")
+        assert bench.evals - before == 5, f"round {rnd}: {bench.evals - before} evaluations, expected 5"
+        bench.eval_ready_rate = 1.0
+        read_groups(bench, row)
+        await bench.drain(f"round {rnd}: read back")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_background_read_groups(dut):
+    """Background reads of every group of every basket, alone and against saturated updates."""
+    bench = await start(dut, 179)
+    rng = bench.rng
+    for row in range(ROWS):
+        for group in range(FX_GROUPS):
+            bench.upd.queue.append(group_update(rng, basket_of(row), group,
+                                                entry=ENTRY_FX if group and rng.random() < 0.5 else ENTRY_NORMAL))
+    await bench.drain("every group written")
+    for row in range(ROWS):
+        read_groups(bench, row)
+    await bench.drain("every group read")
+    for _ in range(1200):
+        row = rng.randrange(4)
+        bench.upd.queue.append(group_update(rng, basket_of(row), rng.randrange(FX_GROUPS)))
+    for index in range(32):
+        bench.bg.queue.append({"op": BG_READ, "row": rng.randrange(4), "group": index % FX_GROUPS})
+    await bench.drain("reads against saturated updates")
+    log(dut, f"background waits: longest {max(bench.bg_waits)} cycles over {len(bench.bg_waits)} requests")
+    bench.running = False
+
+
+@cocotb.test()
+async def test_random_groups_one_a_cycle(dut):
+    """A random basket and group sequence of every entry kind is taken one update a cycle with latency 3."""
+    bench = await start(dut, 181)
+    rng = bench.rng
+    for phase, width in enumerate((1, 2, 3, 8, 128)):
+        rows = rng.sample(range(ROWS), width)
+        first = len(bench.upd_cycles)
+        start_latency = len(bench.latencies)
+        count = 600
+        for _ in range(count):
+            entry = rng.choice((ENTRY_NORMAL, ENTRY_NORMAL, ENTRY_NORMAL, ENTRY_FX, ENTRY_ETF))
+            group = rng.randrange(1, FX_GROUPS) if entry == ENTRY_FX else rng.randrange(FX_GROUPS)
+            if rng.random() < 0.5:
+                group = rng.choice((0, 1))
+            kind = rng.choice((UPD_TICK, UPD_TICK, UPD_UNDO, UPD_STATUS, UPD_BASIS))
+            bench.upd.queue.append(group_update(rng, basket_of(rng.choice(rows)), group, kind=kind, entry=entry,
+                                                big=True, epoch=rng.randrange(4)))
+        await bench.drain(f"phase {phase}: {width} baskets")
+        assert_one_a_cycle(bench, first, count, f"phase {phase}")
+        stray = [lat for lat in bench.latencies[start_latency:] if lat != 3]
+        assert not stray, f"phase {phase}: latency must be 3 cycles, saw {sorted(set(stray))}"
+        for row in rows[:4]:
+            read_groups(bench, row)
+        await bench.drain(f"phase {phase}: read back")
     bench.running = False
