@@ -48,12 +48,13 @@ module sng_resolver_lane
 
   logic full;
 
-  // Hold the lane while the trigger queue has no room for the evaluation in stage 3
+  // Hold the lane while the trigger queue has no room for the evaluation in stage 4
   logic s1_valid;
   logic s2_valid;
   logic s3_valid;
+  logic s4_valid;
 
-  assign advance = !(s3_valid && full);
+  assign advance = !(s4_valid && full);
 
   // Refuse an evaluation while the host asks for the port, whether or not the host gets it. The answer is the same,
   // because the host gets the port whenever the lane moves, and the ready then needs no path through the host's
@@ -124,38 +125,38 @@ module sng_resolver_lane
   assign gates_open = cfg_rdata.enable && !s1.rebuilding && (s1.coverage >= cfg_rdata.coverage_threshold)
                     && (s1.bad_critical == '0);
 
-  logic buy_holds;
-  logic sell_holds;
+  // Convert the group's values, resolved in stage 2 and ready in stage 3
+  logic [CONV_W-1:0] product_bid;
+  logic [CONV_W-1:0] product_ask;
 
-  sng_resolver_margin #(
-      .SELL(1'b0)
-  ) u_buy (
-      .clk       (clk),
-      .advance   (advance),
-      .nav_sum   (s1.nav_bid_sum),
-      .nav_carry (s1.nav_bid_carry),
-      .etf_scaled(s1.etf_scaled_ask),
-      .threshold (cfg_rdata.buy_threshold),
-      .holds     (buy_holds)
+  sng_resolver_convert u_convert_bid (
+      .clk          (clk),
+      .advance      (advance),
+      .value_sum    (s1.values.bid_sum),
+      .value_carry  (s1.values.bid_carry),
+      .rate_positive(s1.values.rate_bid),
+      .rate_negative(s1.values.rate_ask),
+      .product      (product_bid)
   );
 
-  sng_resolver_margin #(
-      .SELL(1'b1)
-  ) u_sell (
-      .clk       (clk),
-      .advance   (advance),
-      .nav_sum   (s1.nav_ask_sum),
-      .nav_carry (s1.nav_ask_carry),
-      .etf_scaled(s1.etf_scaled_bid),
-      .threshold (cfg_rdata.sell_threshold),
-      .holds     (sell_holds)
+  sng_resolver_convert u_convert_ask (
+      .clk          (clk),
+      .advance      (advance),
+      .value_sum    (s1.values.ask_sum),
+      .value_carry  (s1.values.ask_carry),
+      .rate_positive(s1.values.rate_ask),
+      .rate_negative(s1.values.rate_bid),
+      .product      (product_ask)
   );
 
-  // Stage 2: margins finish, with the kind decoded into the flags that stage 3 reads
+  // Stages 2 to 4 carry the kind decoded into the flags that stage 4 reads
   typedef struct packed {
     logic                      tick;
     logic                      undo;
     logic [BASKET_W-1:0]       basket;
+    logic [GROUP_W-1:0]        group;
+    logic                      refresh_only;
+    logic                      clear_groups;
     logic signed [PRICE_W-1:0] etf_raw_bid;
     logic signed [PRICE_W-1:0] etf_raw_ask;
     logic [SLOTS-1:0]          slot_mask;
@@ -166,16 +167,71 @@ module sng_resolver_lane
 
   stage_t s2;
   stage_t s3;
-  logic   s3_buy_holds;
-  logic   s3_sell_holds;
+  // The group and the cache flags are done with after stage 3
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage_t s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   s4_buy_holds;
+  logic   s4_sell_holds;
+
+  // Product cache, read for the evaluation that enters stage 3 and written by the one that leaves it
+  logic [FX_GROUPS-1:0][CONV_W-1:0] merged_bid;
+  logic [FX_GROUPS-1:0][CONV_W-1:0] merged_ask;
+  logic [ROW_W-1:0]                 s3_cache_row;
+
+  assign s3_cache_row = basket_row(s3.basket);
+
+  sng_resolver_cache u_cache (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweeping    (sweeping),
+      .sweep_row   (sweep_row),
+      .read_row    (advance ? basket_row(s2.basket) : s3_cache_row),
+      .row         (s3_cache_row),
+      .group       (s3.group),
+      .clear_groups(s3.clear_groups),
+      .bid         (product_bid),
+      .ask         (product_ask),
+      .write       (s3_valid && advance),
+      .merged_bid  (merged_bid),
+      .merged_ask  (merged_ask)
+  );
+
+  // Margins over every group of the merged row
+  logic buy_holds;
+  logic sell_holds;
+
+  sng_resolver_margin #(
+      .SELL(1'b0)
+  ) u_buy (
+      .clk       (clk),
+      .advance   (advance),
+      .etf_scaled(s1.etf_scaled_ask),
+      .threshold (cfg_rdata.buy_threshold),
+      .groups    (merged_bid),
+      .holds     (buy_holds)
+  );
+
+  sng_resolver_margin #(
+      .SELL(1'b1)
+  ) u_sell (
+      .clk       (clk),
+      .advance   (advance),
+      .etf_scaled(s1.etf_scaled_bid),
+      .threshold (cfg_rdata.sell_threshold),
+      .groups    (merged_ask),
+      .holds     (sell_holds)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
     end else if (advance) begin
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
     end
   end
 
@@ -184,6 +240,9 @@ module sng_resolver_lane
       s2.tick         <= (s1.kind == UPD_TICK);
       s2.undo         <= (s1.kind == UPD_UNDO);
       s2.basket       <= s1.basket;
+      s2.group        <= s1.group;
+      s2.refresh_only <= s1.refresh_only;
+      s2.clear_groups <= s1.clear_groups;
       s2.etf_raw_bid  <= s1.etf_raw_bid;
       s2.etf_raw_ask  <= s1.etf_raw_ask;
       s2.slot_mask    <= s1.slot_mask & ~slot_release;
@@ -193,17 +252,27 @@ module sng_resolver_lane
       s3              <= s2;
       s3.slot_mask    <= s2.slot_mask & ~slot_release;
       s3.slot_pending <= s2.slot_pending & ~slot_release;
-      s3_buy_holds    <= buy_holds;
-      s3_sell_holds   <= sell_holds;
+      s4              <= s3;
+      s4.slot_mask    <= s3.slot_mask & ~slot_release;
+      s4.slot_pending <= s3.slot_pending & ~slot_release;
+      s4_buy_holds    <= buy_holds;
+      s4_sell_holds   <= sell_holds;
     end else begin
       s2.slot_mask    <= s2.slot_mask & ~slot_release;
       s2.slot_pending <= s2.slot_pending & ~slot_release;
       s3.slot_mask    <= s3.slot_mask & ~slot_release;
       s3.slot_pending <= s3.slot_pending & ~slot_release;
+      s4.slot_mask    <= s4.slot_mask & ~slot_release;
+      s4.slot_pending <= s4.slot_pending & ~slot_release;
     end
   end
 
-  // Stage 3: purity, arming and the trigger decision
+  // Stage 4: purity, arming and the trigger decision. A refresh-only evaluation has updated the cache and stops
+  // here.
+  logic decide;
+
+  assign decide = s4_valid && advance && !s4.refresh_only;
+
   logic [SLOTS-1:0] slot_spec;
   logic [SLOTS-1:0] slot_kill;
   logic [SLOTS-1:0] own_slot;
@@ -220,22 +289,22 @@ module sng_resolver_lane
     end
   end
 
-  assign own_valid = s3.order.spec || s3.undo;
-  assign own_slot = own_valid ? (SLOTS'(1) << s3.order.slot) : '0;
+  assign own_valid = s4.order.spec || s4.undo;
+  assign own_slot = own_valid ? (SLOTS'(1) << s4.order.slot) : '0;
 
   // Other slots still speculative block, and so does a killed slot whose contributions are not all undone
   assign blocked = inhibit
-                 || |(s3.slot_mask & ((slot_spec & ~own_slot) | (slot_kill & s3.slot_pending)))
+                 || |(s4.slot_mask & ((slot_spec & ~own_slot) | (slot_kill & s4.slot_pending)))
                  || own_killed;
 
   // A speculative update whose own slot is already killed neither fires nor arms, unlike its undo
-  assign own_killed = s3.order.spec && !s3.undo && slot_kill[s3.order.slot];
+  assign own_killed = s4.order.spec && !s4.undo && slot_kill[s4.order.slot];
 
   // Stop re-arms for the inhibit and killed slots only
-  assign rearm_blocked = inhibit || |(s3.slot_mask & slot_kill & s3.slot_pending) || own_killed;
+  assign rearm_blocked = inhibit || |(s4.slot_mask & slot_kill & s4.slot_pending) || own_killed;
 
   // Hang arm changes on every open slot of the mask
-  assign spec_slots = s3.slot_mask & slot_spec;
+  assign spec_slots = s4.slot_mask & slot_spec;
 
   // Settle a provisional arm change once its slots commit or one of them is killed
   function automatic arm_t settle(arm_t value, logic [SLOTS-1:0] open, logic [SLOTS-1:0] killed);
@@ -259,7 +328,7 @@ module sng_resolver_lane
     end
   end
 
-  logic [ROW_W-1:0] s3_row;
+  logic [ROW_W-1:0] s4_row;
   arm_t [      1:0] row_arm;
   logic [      1:0] provisional;
   logic [      1:0] holds;
@@ -270,14 +339,14 @@ module sng_resolver_lane
   logic [      1:0] rearm;
   arm_t [      1:0] arm_next;
 
-  assign s3_row = basket_row(s3.basket);
-  assign holds  = {s3_sell_holds, s3_buy_holds};
+  assign s4_row = basket_row(s4.basket);
+  assign holds  = {s4_sell_holds, s4_buy_holds};
 
   // Pick the row from the registers before settling it. The slot states come late in the cycle, and settling
   // every row first put the row select between them and the fire decision.
   always_comb begin
     for (int side = 0; side < 2; side++) begin
-      row_arm[side]     = settle(arm[s3_row][side], slot_spec, slot_kill);
+      row_arm[side]     = settle(arm[s4_row][side], slot_spec, slot_kill);
       provisional[side] = |row_arm[side].slots;
     end
   end
@@ -285,7 +354,7 @@ module sng_resolver_lane
   always_comb begin
     for (int side = 0; side < 2; side++) begin
       armed[side] = row_arm[side].armed;
-      would_fire[side] = holds[side] && s3.gates_open && trigger_enable && armed[side] && s3.tick;
+      would_fire[side] = holds[side] && s4.gates_open && trigger_enable && armed[side] && s4.tick;
       fire[side] = would_fire[side] && !blocked;
 
       // Leave a side alone while its change hangs on another slot set. A pending set lies inside the basket's
@@ -318,22 +387,22 @@ module sng_resolver_lane
       end
     end else begin
       arm <= arm_resolved;
-      if (s3_valid && advance) begin
-        arm[s3_row] <= arm_next;
+      if (decide) begin
+        arm[s4_row] <= arm_next;
       end
     end
   end
 
   // Queue the evaluation's triggers
-  assign push                  = s3_valid && advance && |fire;
-  assign push_entry.epoch      = s3.order.epoch;
-  assign push_entry.tag        = s3.order.tag;
-  assign push_entry.basket     = s3.basket;
+  assign push                  = decide && |fire;
+  assign push_entry.epoch      = s4.order.epoch;
+  assign push_entry.tag        = s4.order.tag;
+  assign push_entry.basket     = s4.basket;
   assign push_entry.buy        = fire[SIDE_BUY];
   assign push_entry.sell       = fire[SIDE_SELL];
-  assign push_entry.buy_price  = s3.etf_raw_ask;
-  assign push_entry.sell_price = s3.etf_raw_bid;
-  assign blocked_sides         = (s3_valid && advance && blocked) ? would_fire : 2'b00;
+  assign push_entry.buy_price  = s4.etf_raw_ask;
+  assign push_entry.sell_price = s4.etf_raw_bid;
+  assign blocked_sides         = (decide && blocked) ? would_fire : 2'b00;
   assign queue_full            = full;
 
   trig_entry_t                                   queue_head;
@@ -426,7 +495,8 @@ module sng_resolver_lane
       busy[epoch] = (held[epoch] != '0)
                   || (s1_valid && (s1.order.epoch == EPOCH_W'(epoch)))
                   || (s2_valid && (s2.order.epoch == EPOCH_W'(epoch)))
-                  || (s3_valid && (s3.order.epoch == EPOCH_W'(epoch)));
+                  || (s3_valid && (s3.order.epoch == EPOCH_W'(epoch)))
+                  || (s4_valid && (s4.order.epoch == EPOCH_W'(epoch)));
     end
   end
 

@@ -5,100 +5,133 @@ module sng_resolver_margin
 #(
     parameter bit SELL = 1'b0
 ) (
-    input  logic                       clk,
-    input  logic                       advance,
-    input  logic        [   ACC_W-1:0] nav_sum,
-    input  logic        [   ACC_W-1:0] nav_carry,
-    input  logic signed [SCALED_W-1:0] etf_scaled,
-    input  logic signed [THRESH_W-1:0] threshold,
-    output logic                       holds
+    input  logic                                    clk,
+    input  logic                                    advance,
+    input  logic signed [SCALED_W-1:0]              etf_scaled,
+    input  logic signed [THRESH_W-1:0]              threshold,
+    input  logic        [FX_GROUPS-1:0][CONV_W-1:0] groups,
+    output logic                                    holds
 );
 
-  localparam int unsigned MARGIN_W = ACC_W + 4;
-  localparam int unsigned LOW_W = MARGIN_W / 2;
-  localparam int unsigned HIGH_W = MARGIN_W - LOW_W;
-  localparam int unsigned NAV_LOW_W = ACC_W / 2;
-  localparam int unsigned NAV_HIGH_W = ACC_W - NAV_LOW_W;
-  localparam int unsigned TOP_W = MARGIN_W - ACC_W;
+  localparam int unsigned LIMIT_W = SCALED_W + 1;
+  localparam int unsigned SCALE_W = LIMIT_W + 28;
+  localparam int unsigned MARGIN_W = CONV_W + 4;
+  localparam int unsigned DIGITS = 6;
 
-  // Form buy as nav - etf - threshold and sell as etf - nav - threshold, with the NAV pair taken unsigned
-  logic [MARGIN_W-1:0] sum_term;
-  logic [MARGIN_W-1:0] carry_term;
-  logic [MARGIN_W-1:0] etf_term;
-  logic [MARGIN_W-1:0] threshold_term;
+  // Signed digits of 10^8 = 2^27 - 2^25 - 2^19 - 2^17 - 2^13 + 2^8
+  localparam int unsigned DIGIT_SHIFT[DIGITS] = '{8, 13, 17, 19, 25, 27};
+  localparam bit DIGIT_MINUS[DIGITS] = '{1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
 
-  localparam logic [MARGIN_W-1:0] NAV_FLIP = {MARGIN_W{SELL}};
-
-  assign sum_term       = MARGIN_W'(nav_sum) ^ NAV_FLIP;
-  assign carry_term     = MARGIN_W'(nav_carry) ^ NAV_FLIP;
-  assign etf_term       = MARGIN_W'(etf_scaled) ^ ~NAV_FLIP;
-  assign threshold_term = ~MARGIN_W'(threshold);
-
-  // Compress four terms to two. The free carry LSBs and the adder carry-in supply the ones of the negations
-  logic [MARGIN_W-1:0] first_sum;
-  logic [MARGIN_W-1:0] second_sum;
+  // Stage 1: the limit is etf + threshold for buy and etf - threshold for sell
+  logic [LIMIT_W-1:0] limit;
+  logic [LIMIT_W-1:0] limit_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [MARGIN_W-1:0] first_majority;
-  logic [MARGIN_W-1:0] second_majority;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MARGIN_W-1:0] pair_sum;
-  logic [MARGIN_W-1:0] pair_carry;
-
-  assign first_sum = sum_term ^ carry_term ^ etf_term;
-  assign first_majority = (sum_term & carry_term) | (sum_term & etf_term) | (carry_term & etf_term);
-  assign second_sum = first_sum ^ {first_majority[MARGIN_W-2:0], 1'b1} ^ threshold_term;
-  assign second_majority = (first_sum & {first_majority[MARGIN_W-2:0], 1'b1})
-                         | (first_sum & threshold_term)
-                         | ({first_majority[MARGIN_W-2:0], 1'b1} & threshold_term);
-  assign pair_sum = second_sum;
-  assign pair_carry = {second_majority[MARGIN_W-2:0], 1'b1};
-
-  // Stage 1: low halves, keeping only their carries
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [    LOW_W:0] low_total;
-  logic [NAV_LOW_W:0] nav_low_total;
+  logic               limit_wrap;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign low_total     = {1'b0, pair_sum[LOW_W-1:0]} + {1'b0, pair_carry[LOW_W-1:0]} + (LOW_W + 1)'(SELL);
-  assign nav_low_total = {1'b0, nav_sum[NAV_LOW_W-1:0]} + {1'b0, nav_carry[NAV_LOW_W-1:0]};
-
-  logic [    HIGH_W-1:0] high_sum;
-  logic [    HIGH_W-1:0] high_carry;
-  logic                  low_carry;
-  logic [NAV_HIGH_W-1:0] nav_high_sum;
-  logic [NAV_HIGH_W-1:0] nav_high_carry;
-  logic                  nav_low_carry;
+  sng_prefix_add #(
+      .WIDTH(LIMIT_W)
+  ) u_limit (
+      .a        (LIMIT_W'(etf_scaled)),
+      .b        (LIMIT_W'(threshold) ^ {LIMIT_W{SELL}}),
+      .carry_in (SELL),
+      .sum      (limit),
+      .carry_out(limit_wrap)
+  );
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      high_sum       <= pair_sum[MARGIN_W-1:LOW_W];
-      high_carry     <= pair_carry[MARGIN_W-1:LOW_W];
-      low_carry      <= low_total[LOW_W];
-      nav_high_sum   <= nav_sum[ACC_W-1:NAV_LOW_W];
-      nav_high_carry <= nav_carry[ACC_W-1:NAV_LOW_W];
-      nav_low_carry  <= nav_low_total[NAV_LOW_W];
+      limit_q <= limit;
     end
   end
 
-  // Stage 2: high halves
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [  HIGH_W-1:0] high_total;
-  logic [NAV_HIGH_W:0] nav_high_total;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [         1:0] wrap;
-  logic [   TOP_W-1:0] top;
+  // Stage 2: scale by 10^8, negated for buy, from shifted copies. Each inverted copy owes a one, and the ones go
+  // in as a constant row.
+  logic [DIGITS:0][SCALE_W-1:0] scale_terms;
 
-  assign high_total = high_sum + high_carry + HIGH_W'(low_carry);
-  assign nav_high_total = {1'b0, nav_high_sum} + {1'b0, nav_high_carry} + (NAV_HIGH_W + 1)'(nav_low_carry);
-
-  // The NAV wraps at 2^80 and is signed there, so correct the top bits by its carry out and sign
-  assign wrap = {1'b0, nav_high_total[NAV_HIGH_W]} + {1'b0, nav_high_total[NAV_HIGH_W-1]};
-  if (SELL) begin : g_sell
-    assign top = high_total[HIGH_W-1-:TOP_W] + TOP_W'(wrap);
-  end else begin : g_buy
-    assign top = high_total[HIGH_W-1-:TOP_W] - TOP_W'(wrap);
+  always_comb begin
+    scale_terms[DIGITS] = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      scale_terms[digit] = SCALE_W'(signed'(limit_q)) << DIGIT_SHIFT[digit];
+      if (DIGIT_MINUS[digit] == SELL) begin
+        scale_terms[digit]  = ~scale_terms[digit];
+        scale_terms[DIGITS] = scale_terms[DIGITS] + SCALE_W'(1);
+      end
+    end
   end
 
-  assign holds = !top[TOP_W-1];
+  logic [SCALE_W-1:0] scale_sum;
+  logic [SCALE_W-1:0] scale_carry;
+  logic [SCALE_W-1:0] scaled;
+  logic [SCALE_W-1:0] scaled_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               scaled_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sng_csa_tree #(
+      .TERMS(DIGITS + 1),
+      .WIDTH(SCALE_W)
+  ) u_scale_tree (
+      .terms(scale_terms),
+      .sum  (scale_sum),
+      .carry(scale_carry)
+  );
+
+  sng_prefix_add #(
+      .WIDTH(SCALE_W)
+  ) u_scale (
+      .a        (scale_sum),
+      .b        (scale_carry),
+      .carry_in (1'b0),
+      .sum      (scaled),
+      .carry_out(scaled_wrap)
+  );
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      scaled_q <= scaled;
+    end
+  end
+
+  // Stage 3: add the groups, negated for sell, to the scaled limit. The ones of the negations go in as a
+  // constant row.
+  logic [FX_GROUPS+1:0][MARGIN_W-1:0] margin_terms;
+
+  always_comb begin
+    for (int group = 0; group < FX_GROUPS; group++) begin
+      margin_terms[group] = MARGIN_W'(signed'(groups[group])) ^ {MARGIN_W{SELL}};
+    end
+    margin_terms[FX_GROUPS]   = MARGIN_W'(signed'(scaled_q));
+    margin_terms[FX_GROUPS+1] = SELL ? MARGIN_W'(FX_GROUPS) : '0;
+  end
+
+  logic [MARGIN_W-1:0] margin_sum;
+  logic [MARGIN_W-1:0] margin_carry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MARGIN_W-1:0] margin;
+  logic                margin_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sng_csa_tree #(
+      .TERMS(FX_GROUPS + 2),
+      .WIDTH(MARGIN_W)
+  ) u_margin_tree (
+      .terms(margin_terms),
+      .sum  (margin_sum),
+      .carry(margin_carry)
+  );
+
+  // Only the sign is kept, so synthesis trims the adder to its carry network
+  sng_prefix_add #(
+      .WIDTH(MARGIN_W)
+  ) u_margin (
+      .a        (margin_sum),
+      .b        (margin_carry),
+      .carry_in (1'b0),
+      .sum      (margin),
+      .carry_out(margin_wrap)
+  );
+
+  assign holds = !margin[MARGIN_W-1];
 
 endmodule

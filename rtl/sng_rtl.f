@@ -53,6 +53,10 @@ rtl/sng_csa_merge.sv
 rtl/sng_accum_update.sv
 rtl/sng_accum_bank.sv
 rtl/sng_resolver_pkg.sv
+rtl/sng_prefix_add.sv
+rtl/sng_csa_tree.sv
+rtl/sng_resolver_convert.sv
+rtl/sng_resolver_cache.sv
 rtl/sng_resolver_margin.sv
 rtl/sng_resolver_lane.sv
 rtl/sng_trigger_merge.sv
