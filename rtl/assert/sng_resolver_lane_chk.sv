@@ -11,7 +11,10 @@ module sng_resolver_lane_chk
     input logic      [SLOTS-1:0]      slot_mask,
     input logic      [SLOTS-1:0]      slot_pending,
 
-    // Kind of the evaluation entering stage 2, and the decision in stage 3
+    // Evaluation taken, the kind of the evaluation entering stage 2, and the decision in stage 4
+    input logic                       accept,
+    input eval_t                      eval,
+    input logic                       refresh_only,
     input upd_kind_e                  entry_kind,
     input logic                       decide,
     input logic                       blocked,
@@ -32,48 +35,54 @@ module sng_resolver_lane_chk
   logic [SLOTS-1:0] gone1_q;
   logic [SLOTS-1:0] gone2_q;
   logic [SLOTS-1:0] gone3_q;
+  logic [SLOTS-1:0] gone4_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gone1_q <= '0;
       gone2_q <= '0;
       gone3_q <= '0;
+      gone4_q <= '0;
     end else if (advance) begin
       gone1_q <= slot_release;
       gone2_q <= gone1_q | slot_release;
       gone3_q <= gone2_q | slot_release;
+      gone4_q <= gone3_q | slot_release;
     end else begin
       gone1_q <= gone1_q | slot_release;
       gone2_q <= gone2_q | slot_release;
       gone3_q <= gone3_q | slot_release;
+      gone4_q <= gone4_q | slot_release;
     end
   end
 
   // An evaluation never judges purity on a slot that was freed after its mask was read, because the slot may
   // belong to another frame by then. The bank clears the bit of a release before the evaluation enters the lane.
   a_mask_current :
-  assert property (@(posedge clk) disable iff (!rst_n) evaluate |-> ((slot_mask | slot_pending) & gone3_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) evaluate |-> ((slot_mask | slot_pending) & gone4_q) == '0);
 
-  // Follow the kind through stages 2 and 3 apart from the lane's own flags
+  // Follow the kind through stages 2 to 4 apart from the lane's own flags
   upd_kind_e kind2_q;
   upd_kind_e kind3_q;
+  upd_kind_e kind4_q;
   logic      basis;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       kind2_q <= entry_kind;
       kind3_q <= kind2_q;
+      kind4_q <= kind3_q;
     end
   end
 
-  assign basis = decide && kind3_q == UPD_BASIS;
+  assign basis = decide && kind4_q == UPD_BASIS;
 
   // Only a tick fires or counts as blocked
   a_only_tick_fires :
-  assert property (@(posedge clk) disable iff (!rst_n) decide && fire != '0 |-> kind3_q == UPD_TICK);
+  assert property (@(posedge clk) disable iff (!rst_n) decide && fire != '0 |-> kind4_q == UPD_TICK);
 
   a_only_tick_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) blocked_sides != '0 |-> kind3_q == UPD_TICK);
+  assert property (@(posedge clk) disable iff (!rst_n) blocked_sides != '0 |-> kind4_q == UPD_TICK);
 
   // Compare each side's pending slots with the evaluation's open slots
   logic [1:0] same_set;
@@ -118,6 +127,16 @@ module sng_resolver_lane_chk
       decide && changed[side] |-> pending_next[side] == spec_slots);
   end
 
+  // The dollar group always comes with unit rates
+  a_dollar_rates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && eval.group == GROUP_W'(DOLLAR_GROUP) |-> eval.values.rate_bid == RATE_ONE
+                                                     && eval.values.rate_ask == RATE_ONE);
+
+  // A refresh-only evaluation never fires, never counts as blocked and leaves the arm state alone
+  a_refresh_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) refresh_only |-> fire == '0 && blocked_sides == '0);
+
   // Basis evaluations that re-arm, that find an armed side whose condition holds, and whose re-arm is held
   c_basis_rearm :
   cover property (@(posedge clk) disable iff (!rst_n) basis && (~armed & armed_next) != '0);
@@ -139,11 +158,14 @@ bind sng_resolver_lane sng_resolver_lane_chk u_chk (
     .rst_n       (rst_n),
     .advance     (advance),
     .slot_release(slot_release),
-    .evaluate    (s3_valid),
-    .slot_mask   (s3.slot_mask),
-    .slot_pending(s3.slot_pending),
+    .evaluate    (s4_valid),
+    .slot_mask   (s4.slot_mask),
+    .slot_pending(s4.slot_pending),
+    .accept      (eval_valid && eval_ready),
+    .eval        (eval),
+    .refresh_only(s4_valid && s4.refresh_only),
     .entry_kind  (s1.kind),
-    .decide      (s3_valid && advance),
+    .decide      (decide),
     .blocked     (blocked),
     .rearm_blocked(rearm_blocked),
     .holds       (holds),
@@ -152,6 +174,6 @@ bind sng_resolver_lane sng_resolver_lane_chk u_chk (
     .fire        (fire),
     .blocked_sides(blocked_sides),
     .spec_slots  (spec_slots),
-    .pending     ({arm_resolved[s3_row][1].slots, arm_resolved[s3_row][0].slots}),
+    .pending     ({arm_resolved[s4_row][1].slots, arm_resolved[s4_row][0].slots}),
     .pending_next({arm_next[1].slots, arm_next[0].slots})
 );

@@ -13,6 +13,13 @@ module sng_resolver_lane_cov
     input logic                                   full,
     input logic                                   stage_valid,
 
+    // Product cache traffic
+    input logic                                   cache_write,
+    input logic                                   cache_forward,
+    input logic                                   clear_groups,
+    input logic                                   refresh_only,
+    input logic        [GROUP_W-1:0]              group,
+
     // Arming of the evaluated row, and every row's arm state before and after settling
     input logic                                   decide,
     input logic        [ROW_W-1:0]                row,
@@ -58,6 +65,19 @@ module sng_resolver_lane_cov
   // Evaluation held by the full queue
   c_queue_full_stall :
   cover property (@(posedge clk) disable iff (!rst_n) full && stage_valid);
+
+  // Cache forwarding to the next evaluation of a basket, group clears and refresh-only writes
+  c_cache_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) cache_forward);
+
+  c_cache_forward_foreign :
+  cover property (@(posedge clk) disable iff (!rst_n) cache_forward && cache_write && group != '0);
+
+  c_clear_groups :
+  cover property (@(posedge clk) disable iff (!rst_n) cache_write && clear_groups);
+
+  c_refresh_only :
+  cover property (@(posedge clk) disable iff (!rst_n) cache_write && refresh_only);
 
   // Mark the sides whose provisional change is a re-arm by an evaluation without a slot of its own
   logic [BANK_ROWS-1:0][1:0] slotless;
@@ -120,17 +140,22 @@ bind sng_resolver_lane sng_resolver_lane_cov u_cov (
     .clk        (clk),
     .rst_n      (rst_n),
     .slot_state (slot_state),
-    .evaluate   (s3_valid && advance),
-    .slot_mask  (s3.slot_mask),
+    .evaluate   (decide),
+    .slot_mask  (s4.slot_mask),
     .fire       (fire),
     .full       (full),
-    .stage_valid(s3_valid),
-    .decide      (s3_valid && advance),
-    .row         (s3_row),
+    .stage_valid(s4_valid),
+    .cache_write  (s3_valid && advance),
+    .cache_forward(u_cache.forward),
+    .clear_groups (s3.clear_groups),
+    .refresh_only (s3.refresh_only),
+    .group        (s3.group),
+    .decide      (decide),
+    .row         (s4_row),
     .own_valid   (own_valid),
     .spec_slots  (spec_slots),
     .rearm       (rearm),
-    .pending     ({arm_resolved[s3_row][1].slots, arm_resolved[s3_row][0].slots}),
+    .pending     ({arm_resolved[s4_row][1].slots, arm_resolved[s4_row][0].slots}),
     .arm         (arm),
     .arm_resolved(arm_resolved)
 );
