@@ -1,11 +1,46 @@
-"""Resolver reference model: trigger decisions, purity and arming, exact in Python integers."""
+"""Resolver reference model: currency conversion, the product cache, trigger decisions, purity and arming, exact
+in Python integers."""
 
 from dataclasses import dataclass
 
-from bank_types import (ACC_BITS, SLOTS, SLOT_KILL, SLOT_SPEC, UPD_TICK, UPD_UNDO, MSG_TRIGGER, SIDE_BUY,
-                        SIDE_SELL, nav_value, to_signed)
+from bank_types import (ACC_BITS, ORDER, SLOTS, SLOT_KILL, SLOT_SPEC, UPD_TICK, UPD_UNDO, MSG_TRIGGER, SIDE_BUY,
+                        SIDE_SELL, Layout, nav_value, to_signed)
 
 BANKS = 8
+FX_GROUPS = 8
+RATE_ONE = 10**8
+SCALE = 10**8
+
+GROUP_ROW = Layout(("bid_sum", ACC_BITS), ("bid_carry", ACC_BITS), ("ask_sum", ACC_BITS), ("ask_carry", ACC_BITS),
+                   ("rate_bid", 32), ("rate_ask", 32))
+
+EVAL = Layout(("kind", 3), ("basket", 10), ("group", 3), ("refresh_only", 1), ("clear_groups", 1),
+              ("values", GROUP_ROW), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
+              ("etf_raw_ask", 32), ("coverage", 48), ("bad_critical", 16), ("slot_mask", 8), ("slot_pending", 8),
+              ("rebuilding", 1), ("order", ORDER))
+
+
+def convert(value, rate_same, rate_other):
+    """A group value times the rate of its side, or of the other side when the value is negative."""
+    return value * (rate_same if value >= 0 else rate_other)
+
+
+def converted(ev):
+    """Converted bid and ask of the evaluated group."""
+    values = ev["values"]
+    bid = nav_value(values["bid_sum"], values["bid_carry"])
+    ask = nav_value(values["ask_sum"], values["ask_carry"])
+    rate_bid = to_signed(values["rate_bid"], 32)
+    rate_ask = to_signed(values["rate_ask"], 32)
+    return convert(bid, rate_bid, rate_ask), convert(ask, rate_ask, rate_bid)
+
+
+def cache_update(cache, ev):
+    """Write the evaluated group into a basket's cached groups, clearing the others when asked."""
+    if ev["clear_groups"]:
+        for group in range(FX_GROUPS):
+            cache[group] = (0, 0)
+    cache[ev["group"]] = converted(ev)
 
 
 @dataclass
@@ -19,14 +54,14 @@ def bits(value):
     return [slot for slot in range(SLOTS) if (value >> slot) & 1]
 
 
-def buy_holds(ev, cfg):
-    nav_bid = nav_value(ev["nav_bid_sum"], ev["nav_bid_carry"])
-    return nav_bid - to_signed(ev["etf_scaled_ask"], 64) >= to_signed(cfg["buy_threshold"], 64)
+def buy_holds(ev, cfg, value_bid):
+    limit = to_signed(ev["etf_scaled_ask"], 64) + to_signed(cfg["buy_threshold"], 64)
+    return value_bid - limit * SCALE >= 0
 
 
-def sell_holds(ev, cfg):
-    nav_ask = nav_value(ev["nav_ask_sum"], ev["nav_ask_carry"])
-    return to_signed(ev["etf_scaled_bid"], 64) - nav_ask >= to_signed(cfg["sell_threshold"], 64)
+def sell_holds(ev, cfg, value_ask):
+    limit = to_signed(ev["etf_scaled_bid"], 64) - to_signed(cfg["sell_threshold"], 64)
+    return limit * SCALE - value_ask >= 0
 
 
 class ResolverModel:
@@ -34,6 +69,8 @@ class ResolverModel:
         self.cfg = {}
         self.arm = {}
         self.blocked = 0
+        self.cache = {}
+        self.refreshes = 0
 
     def config(self, basket):
         return self.cfg.get(basket, {"enable": 0, "buy_threshold": 0, "sell_threshold": 0, "coverage_threshold": 0})
@@ -53,9 +90,22 @@ class ResolverModel:
                     if slot_state[slot] != SLOT_SPEC:
                         arm.slots &= ~(1 << slot)
 
+    def groups(self, basket):
+        return self.cache.setdefault(basket, [(0, 0)] * FX_GROUPS)
+
+    def values(self, basket):
+        """Vbid and Vask of a basket from its cached groups."""
+        groups = self.groups(basket)
+        return sum(bid for bid, _ in groups), sum(ask for _, ask in groups)
+
     def evaluate(self, ev, slot_state, inhibit, trigger_enable):
         """Return the trigger messages that one evaluation makes."""
         self.resolve(slot_state)
+        cache_update(self.groups(ev["basket"]), ev)
+        if ev["refresh_only"]:
+            self.refreshes += 1
+            return []
+        value_bid, value_ask = self.values(ev["basket"])
         cfg = self.config(ev["basket"])
         order = ev["order"]
         own = bool(order["spec"]) or ev["kind"] == UPD_UNDO
@@ -82,7 +132,7 @@ class ResolverModel:
         gates = (cfg["enable"] and trigger_enable and not ev["rebuilding"]
                  and ev["coverage"] >= cfg["coverage_threshold"] and ev["bad_critical"] == 0)
         messages = []
-        conditions = (buy_holds(ev, cfg), sell_holds(ev, cfg))
+        conditions = (buy_holds(ev, cfg, value_bid), sell_holds(ev, cfg, value_ask))
         prices = (ev["etf_raw_ask"], ev["etf_raw_bid"])
         blocked_sides = 0
         for side in (SIDE_BUY, SIDE_SELL):

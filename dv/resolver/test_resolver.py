@@ -7,11 +7,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
-from bank_types import (ACC_BITS, BASKET_CFG, EVAL, EV_OUT_BLOCKED, EV_OUT_COMMIT, EV_OUT_KILL, EV_OUT_TRIGGER,
+from bank_types import (ACC_BITS, BASKET_CFG, EV_OUT_BLOCKED, EV_OUT_COMMIT, EV_OUT_KILL, EV_OUT_TRIGGER,
                         HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE, MSG_COMMIT, MSG_KILL, MSG_TRIGGER, SLOTS,
                         SLOT_COMMIT, SLOT_FREE, SLOT_KILL, SLOT_SPEC, TBL_BASKET, TRIG, UPD_BASIS, UPD_FIX, UPD_STATUS,
                         UPD_TICK, UPD_UNDO, to_unsigned)
-from resolver_model import BANKS, ResolverModel
+from resolver_model import BANKS, EVAL, FX_GROUPS, RATE_ONE, SCALE, ResolverModel, convert
 
 WATCHDOG = 3000
 ROWS = 128
@@ -21,15 +21,32 @@ def log(dut, text):
     dut._log.info(text)
 
 
+def split(rng, value):
+    """A random carry-save pair of a group value, with the corner pairs now and then."""
+    style = rng.randrange(8)
+    if style == 0:
+        total_sum = 1 << (ACC_BITS - 1)
+    elif style == 1:
+        total_sum = (1 << ACC_BITS) - 1
+    else:
+        total_sum = rng.randrange(1 << ACC_BITS)
+    return total_sum, to_unsigned(value - total_sum, ACC_BITS)
+
+
 def make_eval(rng, basket, nav_bid=0, nav_ask=0, scaled_bid=0, scaled_ask=0, raw_bid=0, raw_ask=0, coverage=1000,
-              bad_critical=0, mask=0, pending=0, rebuilding=0, kind=UPD_TICK, spec=0, slot=0, epoch=0, tag=0):
-    """An evaluation with each NAV split into a random carry-save pair."""
-    bid_sum = rng.randrange(1 << ACC_BITS)
-    ask_sum = rng.randrange(1 << ACC_BITS)
+              bad_critical=0, mask=0, pending=0, rebuilding=0, kind=UPD_TICK, spec=0, slot=0, epoch=0, tag=0,
+              group=0, rate_bid=None, rate_ask=None, refresh_only=0, clear_groups=0):
+    """An evaluation of one group with each value split into a random carry-save pair. The dollar group comes with
+    unit rates."""
+    bid_sum, bid_carry = split(rng, nav_bid)
+    ask_sum, ask_carry = split(rng, nav_ask)
+    rate_bid = RATE_ONE if rate_bid is None else rate_bid
+    rate_ask = RATE_ONE if rate_ask is None else rate_ask
+    assert group != 0 or (rate_bid, rate_ask) == (RATE_ONE, RATE_ONE), "dollar group with other rates"
     return {
-        "kind": kind, "basket": basket,
-        "nav_bid_sum": bid_sum, "nav_bid_carry": to_unsigned(nav_bid - bid_sum, ACC_BITS),
-        "nav_ask_sum": ask_sum, "nav_ask_carry": to_unsigned(nav_ask - ask_sum, ACC_BITS),
+        "kind": kind, "basket": basket, "group": group, "refresh_only": refresh_only, "clear_groups": clear_groups,
+        "values": {"bid_sum": bid_sum, "bid_carry": bid_carry, "ask_sum": ask_sum, "ask_carry": ask_carry,
+                   "rate_bid": to_unsigned(rate_bid, 32), "rate_ask": to_unsigned(rate_ask, 32)},
         "etf_scaled_bid": to_unsigned(scaled_bid, 64), "etf_scaled_ask": to_unsigned(scaled_ask, 64),
         "etf_raw_bid": to_unsigned(raw_bid, 32), "etf_raw_ask": to_unsigned(raw_ask, 32),
         "coverage": coverage, "bad_critical": to_unsigned(bad_critical, 16),
@@ -622,7 +639,7 @@ async def test_hot_leg_burst(dut):
 
 @cocotb.test()
 async def test_idle_latency(dut):
-    """An evaluation on an idle path reaches the output five cycles after it is taken."""
+    """An evaluation on an idle path reaches the output six cycles after it is taken."""
     bench = await start(dut, 29)
     rng = bench.rng
     bench.configure(77, coverage_threshold=0)
@@ -633,7 +650,7 @@ async def test_idle_latency(dut):
         bench.send(buy_eval(rng, 77, fire=False))
         await bench.drain(f"single trigger {index}")
     log(dut, f"idle latencies {bench.latencies}")
-    assert set(bench.latencies) == {5}, f"idle latency {bench.latencies}, budget 4 plus 1 output"
+    assert set(bench.latencies) == {6}, f"idle latency {bench.latencies}, budget 5 plus 1 output"
     bench.running = False
 
 
