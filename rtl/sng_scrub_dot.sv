@@ -26,6 +26,7 @@ module sng_scrub_dot
     output logic                            order_error,
     output logic                            entry_error,
     output logic                            leg_error,
+    output logic                            fx_error,
     output scrub_sum_t                      result
 );
 
@@ -159,15 +160,32 @@ module sng_scrub_dot
   assign head_slice = head.leg[GLEG_W-1:LEG_W];
   assign head_leg   = head.leg[LEG_W-1:0];
 
-  // Check the sort order before an entry is read
-  logic [GLEG_W-1:0] last_key_q;
-  logic              have_last_q;
-  logic              out_of_order;
-  logic              head_stop;
-  logic              leg_bad;
+  // Check the sort order and the entry's kind and group before an entry is read
+  logic [   GLEG_W-1:0] last_key_q;
+  logic                 have_last_q;
+  logic                 out_of_order;
+  logic                 kind_bad;
+  logic                 head_stop;
+  logic                 leg_bad;
+  logic [FX_GROUPS-1:0] fx_seen_q;
+  logic [FX_GROUPS-1:0] priced_q;
+  logic                 fx_stop_q;
 
   assign out_of_order = (32'(head_leg) >= LEGS_PER_SLICE) || (have_last_q && (head.leg <= last_key_q));
-  assign head_stop    = head_bad || out_of_order;
+
+  always_comb begin
+    unique case (head.kind)
+      ENTRY_NORMAL: kind_bad = 1'b0;
+      ENTRY_ETF:    kind_bad = head.group != GROUP_W'(DOLLAR_GROUP);
+      ENTRY_FX:     kind_bad = (head.group == GROUP_W'(DOLLAR_GROUP)) || fx_seen_q[head.group];
+      default:      kind_bad = 1'b1;
+    endcase
+  end
+
+  assign head_stop = head_bad || out_of_order || kind_bad;
+
+  // Flag a foreign group that holds normal entries but no FX entry once the whole list is in
+  assign fx_error = fx_stop_q || ((priced_q & ~fx_seen_q & ~FX_GROUPS'(1)) != '0);
 
   always_comb begin
     leg_bad = 1'b0;
@@ -183,15 +201,27 @@ module sng_scrub_dot
       order_error <= 1'b0;
       entry_error <= 1'b0;
       leg_error   <= 1'b0;
+      fx_stop_q   <= 1'b0;
+      fx_seen_q   <= '0;
+      priced_q    <= '0;
     end else if (begin_run) begin
       have_last_q <= 1'b0;
       stopping_q  <= 1'b0;
       order_error <= 1'b0;
       entry_error <= 1'b0;
       leg_error   <= 1'b0;
+      fx_stop_q   <= 1'b0;
+      fx_seen_q   <= '0;
+      priced_q    <= '0;
     end else begin
       if (fetch_pop) begin
         have_last_q <= 1'b1;
+        if (head.kind == ENTRY_FX) begin
+          fx_seen_q[head.group] <= 1'b1;
+        end
+        if (head.kind == ENTRY_NORMAL) begin
+          priced_q[head.group] <= 1'b1;
+        end
       end
       if (head_valid && head_bad) begin
         stopping_q  <= 1'b1;
@@ -199,6 +229,9 @@ module sng_scrub_dot
       end else if (head_valid && out_of_order) begin
         stopping_q  <= 1'b1;
         order_error <= 1'b1;
+      end else if (head_valid && kind_bad) begin
+        stopping_q <= 1'b1;
+        fx_stop_q  <= 1'b1;
       end
       if ((state_q == DOT_RUN) && leg_bad) begin
         stopping_q <= 1'b1;
@@ -270,9 +303,10 @@ module sng_scrub_dot
     always_ff @(posedge clk) begin
       if (push[slice]) begin
         term_q[slice][rob_wr_q[slice]] <= '{
+            group: head.group,
             weight: head.weight,
             critical: head.critical,
-            etf: head.etf
+            kind: head.kind
         };
       end
       if (leg_rsp_valid[slice]) begin
@@ -314,7 +348,7 @@ module sng_scrub_dot
     end
   end
 
-  // Register the term with its leg, swapping the prices of a short leg (never of the ETF entry)
+  // Register the term with its leg, swapping the prices of a short normal leg
   logic                          s0_valid_q;
   scrub_term_t                   s0_term_q;
   // The slot fields of a view are counted on arrival, not here
@@ -329,7 +363,7 @@ module sng_scrub_dot
 
   assign picked_term = term_q[pick][rob_rd_q[pick]];
   assign picked_view = view_q[pick][rob_rd_q[pick]];
-  assign short_leg   = picked_term.weight[WEIGHT_W-1] && !picked_term.etf;
+  assign short_leg   = picked_term.weight[WEIGHT_W-1] && (picked_term.kind == ENTRY_NORMAL);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -367,7 +401,8 @@ module sng_scrub_dot
 
   // Carry the term beside the multipliers
   typedef struct packed {
-    logic                      etf;
+    entry_kind_e               kind;
+    logic [GROUP_W-1:0]        group;
     logic                      bad;
     logic [WEIGHT_W-1:0]       coverage;
     logic signed [PRICE_W-1:0] bid;
@@ -378,11 +413,13 @@ module sng_scrub_dot
   side_t [MUL_STAGES-1:0] side_q;
   side_t                  side_in;
 
+  // Count ETF and FX entries as critical and give them no coverage
   always_comb begin
-    side_in.etf      = s0_term_q.etf;
-    side_in.bad      = (s0_term_q.critical || s0_term_q.etf) && !s0_view_q.counted_fresh;
+    side_in.kind     = s0_term_q.kind;
+    side_in.group    = s0_term_q.group;
+    side_in.bad      = (s0_term_q.critical || (s0_term_q.kind != ENTRY_NORMAL)) && !s0_view_q.counted_fresh;
     side_in.coverage = '0;
-    if (!s0_term_q.etf && s0_view_q.counted_fresh) begin
+    if ((s0_term_q.kind == ENTRY_NORMAL) && s0_view_q.counted_fresh) begin
       side_in.coverage = s0_term_q.weight[WEIGHT_W-1] ? WEIGHT_W'(-s0_term_q.weight) : s0_term_q.weight;
     end
     side_in.bid = s0_view_q.bid;
@@ -405,34 +442,31 @@ module sng_scrub_dot
   assign quiet = (&slice_empty) && !s0_valid_q && (side_valid_q == '0) && !offered_q &&
       (fetch_inflight_q == '0);
 
-  // Accumulate in two halves
+  // Accumulate each group in two halves
   // The carry out of the low half enters the high half a cycle later, so no 80-bit chain is built. One idle
-  // cycle after the last term settles the sum.
-  side_t                                  side;
-  logic                                   term_valid;
-  logic                                   nav_term;
-  logic  [     ACC_W-1:0]                 bid_addend;
-  logic  [     ACC_W-1:0]                 ask_addend;
-  logic  [ACC_HALF_W-1:0]                 bid_low_q;
-  logic  [ACC_HALF_W-1:0]                 bid_high_q;
-  logic                                   bid_carry_q;
-  logic  [ACC_HALF_W-1:0]                 ask_low_q;
-  logic  [ACC_HALF_W-1:0]                 ask_high_q;
-  logic                                   ask_carry_q;
-  logic  [  ACC_HALF_W:0]                 bid_low_sum;
-  logic  [  ACC_HALF_W:0]                 ask_low_sum;
-  logic  [     ACC_W-1:0]                 cash_ext;
-  logic  [     SLOTS-1:0][SLOT_CNT_W-1:0] slot_count_q;
+  // cycle after the last term settles the sums.
+  side_t                                                 side;
+  logic                                                  term_valid;
+  logic                                                  nav_term;
+  logic                                                  fx_term;
+  logic  [FX_GROUPS-1:0]                                 term_group;
+  logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 bid_low_q;
+  logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 bid_high_q;
+  logic  [FX_GROUPS-1:0]                                 bid_carry_q;
+  logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 ask_low_q;
+  logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 ask_high_q;
+  logic  [FX_GROUPS-1:0]                                 ask_carry_q;
+  logic  [FX_GROUPS-1:0][   PRICE_W-1:0]                 rate_bid_q;
+  logic  [FX_GROUPS-1:0][   PRICE_W-1:0]                 rate_ask_q;
+  logic  [    ACC_W-1:0]                                 cash_ext;
+  logic  [    SLOTS-1:0][SLOT_CNT_W-1:0]                 slot_count_q;
 
-  assign side        = side_q[MUL_STAGES-1];
-  assign term_valid  = side_valid_q[MUL_STAGES-1];
-  assign nav_term    = term_valid && !side.etf;
-  assign bid_addend  = nav_term ? ACC_W'(bid_product) : '0;
-  assign ask_addend  = nav_term ? ACC_W'(ask_product) : '0;
-  assign cash_ext    = ACC_W'(cash);
-
-  assign bid_low_sum = {1'b0, bid_low_q} + {1'b0, bid_addend[ACC_HALF_W-1:0]};
-  assign ask_low_sum = {1'b0, ask_low_q} + {1'b0, ask_addend[ACC_HALF_W-1:0]};
+  assign side       = side_q[MUL_STAGES-1];
+  assign term_valid = side_valid_q[MUL_STAGES-1];
+  assign nav_term   = term_valid && (side.kind == ENTRY_NORMAL);
+  assign fx_term    = term_valid && (side.kind == ENTRY_FX);
+  assign term_group = FX_GROUPS'(1) << side.group;
+  assign cash_ext   = ACC_W'(cash);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -444,36 +478,69 @@ module sng_scrub_dot
     end
   end
 
+  for (genvar group = 0; group < FX_GROUPS; group++) begin : g_group
+    logic [     ACC_W-1:0] bid_addend;
+    logic [     ACC_W-1:0] ask_addend;
+    logic [  ACC_HALF_W:0] bid_low_sum;
+    logic [  ACC_HALF_W:0] ask_low_sum;
+    logic [     ACC_W-1:0] start_value;
+
+    assign bid_addend  = (nav_term && term_group[group]) ? ACC_W'(bid_product) : '0;
+    assign ask_addend  = (nav_term && term_group[group]) ? ACC_W'(ask_product) : '0;
+    assign bid_low_sum = {1'b0, bid_low_q[group]} + {1'b0, bid_addend[ACC_HALF_W-1:0]};
+    assign ask_low_sum = {1'b0, ask_low_q[group]} + {1'b0, ask_addend[ACC_HALF_W-1:0]};
+
+    // Start the dollar group from the cash
+    assign start_value = (group == DOLLAR_GROUP) ? cash_ext : '0;
+
+    always_ff @(posedge clk) begin
+      if (begin_run) begin
+        bid_low_q[group]   <= start_value[ACC_HALF_W-1:0];
+        bid_high_q[group]  <= start_value[ACC_W-1:ACC_HALF_W];
+        bid_carry_q[group] <= 1'b0;
+        ask_low_q[group]   <= start_value[ACC_HALF_W-1:0];
+        ask_high_q[group]  <= start_value[ACC_W-1:ACC_HALF_W];
+        ask_carry_q[group] <= 1'b0;
+        rate_bid_q[group]  <= '0;
+        rate_ask_q[group]  <= '0;
+      end else begin
+        bid_low_q[group]   <= bid_low_sum[ACC_HALF_W-1:0];
+        bid_carry_q[group] <= bid_low_sum[ACC_HALF_W];
+        bid_high_q[group]  <= bid_high_q[group] + bid_addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(bid_carry_q[group]);
+        ask_low_q[group]   <= ask_low_sum[ACC_HALF_W-1:0];
+        ask_carry_q[group] <= ask_low_sum[ACC_HALF_W];
+        ask_high_q[group]  <= ask_high_q[group] + ask_addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(ask_carry_q[group]);
+        // Take the group's rates from its FX leg
+        if (fx_term && term_group[group]) begin
+          rate_bid_q[group] <= side.bid;
+          rate_ask_q[group] <= side.ask;
+        end
+      end
+    end
+
+    // Join the halves, and give the dollar group its fixed rate
+    assign result.groups[group].nav_bid  = {bid_high_q[group], bid_low_q[group]};
+    assign result.groups[group].nav_ask  = {ask_high_q[group], ask_low_q[group]};
+    assign result.groups[group].rate_bid = (group == DOLLAR_GROUP) ? RATE_ONE : rate_bid_q[group];
+    assign result.groups[group].rate_ask = (group == DOLLAR_GROUP) ? RATE_ONE : rate_ask_q[group];
+  end
+
   always_ff @(posedge clk) begin
     if (begin_run) begin
-      bid_low_q             <= cash_ext[ACC_HALF_W-1:0];
-      bid_high_q            <= cash_ext[ACC_W-1:ACC_HALF_W];
-      bid_carry_q           <= 1'b0;
-      ask_low_q             <= cash_ext[ACC_HALF_W-1:0];
-      ask_high_q            <= cash_ext[ACC_W-1:ACC_HALF_W];
-      ask_carry_q           <= 1'b0;
       result.coverage       <= '0;
       result.bad_critical   <= '0;
       result.etf_scaled_bid <= '0;
       result.etf_scaled_ask <= '0;
       result.etf_raw_bid    <= '0;
       result.etf_raw_ask    <= '0;
-    end else begin
-      bid_low_q   <= bid_low_sum[ACC_HALF_W-1:0];
-      bid_carry_q <= bid_low_sum[ACC_HALF_W];
-      bid_high_q  <= bid_high_q + bid_addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(bid_carry_q);
-      ask_low_q   <= ask_low_sum[ACC_HALF_W-1:0];
-      ask_carry_q <= ask_low_sum[ACC_HALF_W];
-      ask_high_q  <= ask_high_q + ask_addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(ask_carry_q);
-      if (term_valid) begin
-        result.coverage     <= result.coverage + COV_W'(side.coverage);
-        result.bad_critical <= result.bad_critical + CRIT_W'(side.bad);
-        if (side.etf) begin
-          result.etf_scaled_bid <= SCALED_W'(bid_product);
-          result.etf_scaled_ask <= SCALED_W'(ask_product);
-          result.etf_raw_bid    <= side.bid;
-          result.etf_raw_ask    <= side.ask;
-        end
+    end else if (term_valid) begin
+      result.coverage     <= result.coverage + COV_W'(side.coverage);
+      result.bad_critical <= result.bad_critical + CRIT_W'(side.bad);
+      if (side.kind == ENTRY_ETF) begin
+        result.etf_scaled_bid <= SCALED_W'(bid_product);
+        result.etf_scaled_ask <= SCALED_W'(ask_product);
+        result.etf_raw_bid    <= side.bid;
+        result.etf_raw_ask    <= side.ask;
       end
     end
   end
@@ -501,10 +568,6 @@ module sng_scrub_dot
       end
     end
   end
-
-  // Join the halves
-  assign result.nav_bid = {bid_high_q, bid_low_q};
-  assign result.nav_ask = {ask_high_q, ask_low_q};
 
   // Show a released slot's count as cleared in the cycle of its release
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot

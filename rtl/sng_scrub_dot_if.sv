@@ -15,6 +15,7 @@ interface sng_scrub_dot_if
   logic          order_error;
   logic          entry_error;
   logic          leg_error;
+  logic          fx_error;
   scrub_sum_t    result;
 
   modport sequencer(
@@ -25,6 +26,7 @@ interface sng_scrub_dot_if
       input order_error,
       input entry_error,
       input leg_error,
+      input fx_error,
       input result
   );
 

@@ -58,7 +58,8 @@ module sng_scrub_patrol
   assign patrol.code = patrol_code_q;
 
   // Run the patrol, one row at a time
-  assign patrol_last_addr = patrol_basket_q ? (patrol_addr_q[BASKET_W-1:0] == '1) : (patrol_addr_q == '1);
+  assign patrol_last_addr = patrol_basket_q ? (patrol_addr_q[BASKET_W-1:0] == '1) :
+      (patrol_addr_q == SCRUB_ADDR_W'(SCRUB_ENTRIES - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -7,13 +7,12 @@ package sng_scrub_pkg;
   localparam int unsigned ACC_HALF_W = ACC_W / 2;
 
   // List memory tree and the cycles from a list request to its read word
-  localparam int unsigned LIST_GROUPS = 16;
+  localparam int unsigned LIST_GROUPS = 20;
   localparam int unsigned LIST_LATENCY = 5;
 
   // Recomputed row of one basket
   typedef struct packed {
-    logic [ACC_W-1:0]                 nav_bid;
-    logic [ACC_W-1:0]                 nav_ask;
+    fix_group_t [FX_GROUPS-1:0]       groups;
     logic [COV_W-1:0]                 coverage;
     logic signed [CRIT_W-1:0]         bad_critical;
     logic signed [SCALED_W-1:0]       etf_scaled_bid;
@@ -25,9 +24,10 @@ package sng_scrub_pkg;
 
   // List entry waiting for its leg
   typedef struct packed {
+    logic [GROUP_W-1:0]         group;
     logic signed [WEIGHT_W-1:0] weight;
     logic                       critical;
-    logic                       etf;
+    entry_kind_e                kind;
   } scrub_term_t;
 
   // Scrub status shown to the register block

@@ -106,21 +106,21 @@ module sng_scrub_sequencer
   assign pass      = pass_q;
 
   // Match table commands that can spoil the pass
-  logic      [15:0] range_first;
-  logic      [15:0] range_end;
+  logic      [16:0] range_first;
+  logic      [16:0] range_end;
   logic             note_hit_new;
   logic             note_hit_held;
   logic             check_sent;
   host_req_t        held_cmd_q;
   host_req_t        note_now;
-  logic      [15:0] word_end;
+  logic      [16:0] word_end;
   logic             hold_next;
   logic             hold_q;
 
   // A command's flip bits play no part in the verdict
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic spoils_pass(input host_req_t cmd, input logic [BASKET_W-1:0] basket, input logic [0:0] set,
-                                       input logic [15:0] first, input logic [15:0] last);
+                                       input logic [16:0] first, input logic [16:0] last);
     logic      written;
     logic      hit;
     list_row_t row;
@@ -130,7 +130,8 @@ module sng_scrub_sequencer
     hit = 1'b0;
     unique case (cmd.table_sel)
       TBL_SCRUB_LIST0, TBL_SCRUB_LIST1: begin
-        hit = written && ((cmd.table_sel == TBL_SCRUB_LIST1) == set[0]) && (cmd.addr >= first) && (cmd.addr < last);
+        hit = written && ((cmd.table_sel == TBL_SCRUB_LIST1) == set[0]) && (17'(cmd.addr) >= first) &&
+            (17'(cmd.addr) < last);
       end
       TBL_SCRUB_BASKET: begin
         hit = written && (cmd.addr[BASKET_W-1:0] == basket) && (cmd.addr[HOST_SET_BIT] == set[0]);
@@ -155,7 +156,7 @@ module sng_scrub_sequencer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign range_first = 16'(basket_word_q.first);
+  assign range_first = 17'(basket_word_q.first);
   assign range_end = word_end;
 
   assign note_hit_new = note.cmd_valid && spoils_pass(note.cmd, basket_q, set_q, range_first, range_end);
@@ -167,9 +168,9 @@ module sng_scrub_sequencer
   // the stored word rather than the memory output, to keep the basket memory and the note inputs off the output.
   assign check_sent = ((state_q == ST_SEND) || (state_q == ST_WAIT)) && (fix_q.op == FIX_CHECK);
   assign note_now = note.cmd_valid ? note.cmd : held_cmd_q;
-  assign word_end = 16'(basket_word_q.first) + 16'(basket_word_q.count);
+  assign word_end = 17'(basket_word_q.first) + 17'(basket_word_q.count);
   assign hold_next = check_sent && !fix_answer && (note.cmd_valid || note.busy) && spoils_pass(
-      note_now, basket_q, set_q, 16'(basket_word_q.first), word_end
+      note_now, basket_q, set_q, range_first, word_end
   );
 
   always_ff @(posedge clk) begin
@@ -202,7 +203,8 @@ module sng_scrub_sequencer
   typedef enum logic [1:0] {
     END_ORDER,
     END_TABLE,
-    END_LEG
+    END_LEG,
+    END_FX_LIST
   } end_e;
 
   end_e end_q;
@@ -215,7 +217,7 @@ module sng_scrub_sequencer
   assign open_blocked = note_hit_new || note_hit_held;
   assign dot.start = (state_q == ST_WAIT) && (fix_q.op == FIX_OPEN) && fix_answer && !abort_q && !word_bad_q;
   assign dot.stop = abort_q;
-  assign dot_stopped = dot.order_error || dot.entry_error || dot.leg_error;
+  assign dot_stopped = dot.order_error || dot.entry_error || dot.leg_error || dot.fx_error;
   assign barrier_start = ((state_q == ST_SUM) && dot.done && !abort_q && !dot_stopped) ||
       ((state_q == ST_WAIT) && (fix_q.op == FIX_ABORT) && fix_answer);
 
@@ -345,8 +347,9 @@ module sng_scrub_sequencer
                 pass_open_q <= 1'b0;
                 retry_q     <= fix_q.op == FIX_ABORT && abort_q;
                 if (fix_q.op == FIX_ABORT) begin
-                  events[EV_SCRUB_RETRY] <= abort_q || (end_q == END_LEG);
-                  events[EV_SCRUB_ORDER] <= !abort_q && (end_q == END_ORDER);
+                  events[EV_SCRUB_RETRY]   <= abort_q || (end_q == END_LEG);
+                  events[EV_SCRUB_ORDER]   <= !abort_q && (end_q == END_ORDER);
+                  events[EV_SCRUB_FX_LIST] <= !abort_q && (end_q == END_FX_LIST);
                   state_q                <= ST_SETTLE;
                 end else begin
                   // Count no outcome for a rebuild
@@ -372,13 +375,22 @@ module sng_scrub_sequencer
           end
         end
 
-        // End the pass early on a spoiling command, a bad list entry or leg word, or a list out of order
+        // End the pass early on a spoiling command, a bad list entry or leg word, or a list out of order or with
+        // its FX entries wrong
         ST_SUM: begin
           if (dot.done) begin
             if (abort_q || dot_stopped) begin
               fix_valid_q <= 1'b1;
               fix_q.op    <= FIX_ABORT;
-              end_q       <= dot.entry_error ? END_TABLE : (dot.leg_error ? END_LEG : END_ORDER);
+              if (dot.entry_error) begin
+                end_q <= END_TABLE;
+              end else if (dot.leg_error) begin
+                end_q <= END_LEG;
+              end else if (dot.order_error) begin
+                end_q <= END_ORDER;
+              end else begin
+                end_q <= END_FX_LIST;
+              end
               state_q     <= ST_SEND;
             end else begin
               state_q <= ST_BARRIER;
@@ -394,8 +406,7 @@ module sng_scrub_sequencer
           end else if (barrier_clear) begin
             fix_valid_q          <= 1'b1;
             fix_q.op             <= FIX_CHECK;
-            fix_q.nav_bid        <= dot.result.nav_bid;
-            fix_q.nav_ask        <= dot.result.nav_ask;
+            fix_q.groups         <= dot.result.groups;
             fix_q.coverage       <= dot.result.coverage;
             fix_q.bad_critical   <= dot.result.bad_critical;
             fix_q.etf_scaled_bid <= dot.result.etf_scaled_bid;

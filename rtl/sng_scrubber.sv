@@ -143,6 +143,7 @@ module sng_scrubber
       .order_error  (dot.order_error),
       .entry_error  (dot.entry_error),
       .leg_error    (dot.leg_error),
+      .fx_error     (dot.fx_error),
       .result       (dot.result)
   );
 

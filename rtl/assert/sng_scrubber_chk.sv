@@ -193,17 +193,18 @@ module sng_scrubber_chk
         events[EV_SCRUB_PASS],
         events[EV_SCRUB_CORRECT],
         events[EV_SCRUB_RETRY],
-        events[EV_SCRUB_ORDER]
+        events[EV_SCRUB_ORDER],
+        events[EV_SCRUB_FX_LIST]
       }
   ));
   a_outcome_on_close :
   assert property (|{events[EV_SCRUB_PASS], events[EV_SCRUB_CORRECT], events[EV_SCRUB_RETRY],
-                     events[EV_SCRUB_ORDER]} |-> $fell(
+                     events[EV_SCRUB_ORDER], events[EV_SCRUB_FX_LIST]} |-> $fell(
       pass_open
   ));
 
   // Init sweep within its bound
-  localparam int unsigned SWEEP_LIMIT = 5120;
+  localparam int unsigned SWEEP_LIMIT = SCRUB_ENTRIES / LIST_GROUPS + 1;
 
   logic [12:0] since_reset_q;
 

@@ -27,6 +27,7 @@ module sng_scrubber_cov
       bins retried = {EV_SCRUB_RETRY};
       bins swap = {EV_SCRUB_SWAP};
       bins out_of_order = {EV_SCRUB_ORDER};
+      bins fx_list = {EV_SCRUB_FX_LIST};
     }
   endgroup
 
