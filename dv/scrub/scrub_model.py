@@ -20,36 +20,62 @@ EPOCHS = 4
 LEG_BITS = 12
 LEGS_PER_SLICE = 2560
 PASS_BITS = 4
-SCRUB_ENTRIES = 32768
+SCRUB_ENTRIES = 40960
+SCRUB_ENTRY_BITS = 52
+SCRUB_BASKET_BITS = 94
+GROUPS = 8
+RATE_ONE = 100_000_000
+NORMAL, ETF, FX = range(3)
 RELEASE_DELAY = 6
 RELEASE_WINDOW = 8
 
 HOST_READ, HOST_WRITE, HOST_INSERT, HOST_DELETE = range(4)
 (TBL_SYMBOL, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_BASKET, TBL_BASKET_INIT, TBL_SCRUB_LIST0,
  TBL_SCRUB_LIST1, TBL_SCRUB_BASKET, TBL_INDIRECT, TBL_CHANNEL, TBL_LEG_BASIS) = range(13)
-EV_PASS, EV_CORRECT, EV_RETRY, EV_SWAP, EV_ORDER = range(5)
+EV_PASS, EV_CORRECT, EV_RETRY, EV_SWAP, EV_ORDER, EV_FX_LIST = range(6)
 FIX_OPEN, FIX_CHECK, FIX_ABORT = range(3)
 
 FLIP = Layout(("valid", 1), ("two", 1), ("bit0", 8), ("bit1", 8))
 HOST_REQ = Layout(("flip", FLIP), ("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192))
 HOST_RSP = Layout(("ecc_error", 1), ("error", 1), ("rdata", 192))
 LEG_VIEW = Layout(("ecc_bad", 1), ("bid", 32), ("ask", 32), ("counted_fresh", 1), ("speculative", 1), ("slot", 3))
-SCRUB_ENTRY = Layout(("leg", 14), ("weight", 32), ("critical", 1), ("etf", 1))
-SCRUB_BASKET = Layout(("cash", 64), ("first", 15), ("count", 14))
-LIST_ENTRY = Layout(("basket", 10), ("weight", 32), ("critical", 1), ("etf", 1))
+SCRUB_ENTRY = Layout(("group", 3), ("leg", 14), ("weight", 32), ("critical", 1), ("kind", 2))
+SCRUB_BASKET = Layout(("cash", 64), ("first", 16), ("count", 14))
+LIST_ENTRY = Layout(("group", 3), ("basket", 10), ("weight", 32), ("critical", 1), ("kind", 2))
 LIST_ROW = Layout(("entry1", LIST_ENTRY), ("entry0", LIST_ENTRY))
-FIX = Layout(("op", 2), ("basket", 10), ("pass_number", 4), ("swap", 1), ("nav_bid", 80), ("nav_ask", 80),
+FIX_GROUP = Layout(("nav_bid", 80), ("nav_ask", 80), ("rate_bid", 32), ("rate_ask", 32))
+FIX = Layout(("op", 2), ("basket", 10), ("pass_number", 4), ("swap", 1),
+             *[(f"group{group}", FIX_GROUP) for group in reversed(range(GROUPS))],
              ("coverage", 48), ("bad_critical", 16), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64),
              ("etf_raw_bid", 32), ("etf_raw_ask", 32), ("slot_count", 48))
 FIX_DONE = Layout(("rebuild", 1), ("op", 2), ("mismatch", 1))
 STATUS = Layout(("basket", 10), ("pass_open", 1), ("swapping", 1))
 
-ROW_FIELDS = ("nav_bid", "nav_ask", "coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid",
-              "etf_raw_ask")
-FIELD_BITS = {"nav_bid": ACC_BITS, "nav_ask": ACC_BITS, "coverage": COV_BITS, "bad_critical": CRIT_BITS,
-              "etf_scaled_bid": SCALED_BITS, "etf_scaled_ask": SCALED_BITS, "etf_raw_bid": PRICE_BITS,
-              "etf_raw_ask": PRICE_BITS}
 ETF_FIELDS = ("etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask")
+GROUP_VALUES = ("nav_bid", "nav_ask")
+GROUP_RATES = ("rate_bid", "rate_ask")
+
+
+def group_field(name, group):
+    """Row field of one currency group, such as nav_bid3 or rate_ask1."""
+    return f"{name}{group}"
+
+
+ROW_FIELDS = tuple(group_field(name, group) for group in range(GROUPS) for name in GROUP_VALUES + GROUP_RATES) + \
+    ("coverage", "bad_critical") + ETF_FIELDS
+FIELD_BITS = {"coverage": COV_BITS, "bad_critical": CRIT_BITS, "etf_scaled_bid": SCALED_BITS,
+              "etf_scaled_ask": SCALED_BITS, "etf_raw_bid": PRICE_BITS, "etf_raw_ask": PRICE_BITS}
+FIELD_BITS.update({group_field(name, group): ACC_BITS for group in range(GROUPS) for name in GROUP_VALUES})
+FIELD_BITS.update({group_field(name, group): PRICE_BITS for group in range(GROUPS) for name in GROUP_RATES})
+
+
+def flatten_fix(fix):
+    """Pass command with each group's values and rates as row fields."""
+    flat = {name: value for name, value in fix.items() if not name.startswith("group")}
+    for group in range(GROUPS):
+        for name, value in fix[f"group{group}"].items():
+            flat[group_field(name, group)] = value
+    return flat
 
 
 @dataclass
@@ -59,14 +85,23 @@ class Entry:
     weight: int
     critical: bool = False
     etf: bool = False
+    group: int = 0
+    fx: bool = False
+    kind_code: int = None
 
     @property
     def key(self):
         return (self.slice, self.leg)
 
+    @property
+    def kind(self):
+        if self.kind_code is not None:
+            return self.kind_code
+        return ETF if self.etf else (FX if self.fx else NORMAL)
+
     def word(self):
-        return SCRUB_ENTRY.pack(leg=(self.slice << LEG_BITS) | self.leg, weight=self.weight,
-                                critical=int(self.critical), etf=int(self.etf))
+        return SCRUB_ENTRY.pack(group=self.group, leg=(self.slice << LEG_BITS) | self.leg, weight=self.weight,
+                                critical=int(self.critical), kind=self.kind)
 
 
 @dataclass
@@ -91,11 +126,13 @@ class Leg:
 
 
 def contribution(entry, leg):
-    """What one entry adds to its basket, as the table under Walks and the invariant under Accumulators say."""
-    if entry.etf:
-        return {"nav_bid": 0, "nav_ask": 0, "coverage": 0, "bad_critical": 0 if leg.fresh else 1}
+    """What one entry adds to its basket. A normal entry adds its products to its own group, and ETF and FX
+    entries are critical and add no coverage."""
+    if entry.kind != NORMAL:
+        return {"coverage": 0, "bad_critical": 0 if leg.fresh else 1}
     low, high = (leg.bid, leg.ask) if entry.weight >= 0 else (leg.ask, leg.bid)
-    return {"nav_bid": entry.weight * low, "nav_ask": entry.weight * high,
+    return {group_field("nav_bid", entry.group): entry.weight * low,
+            group_field("nav_ask", entry.group): entry.weight * high,
             "coverage": abs(entry.weight) if leg.fresh else 0,
             "bad_critical": 1 if entry.critical and not leg.fresh else 0}
 
@@ -105,17 +142,26 @@ def etf_fields(entry, leg):
             "etf_raw_bid": leg.bid, "etf_raw_ask": leg.ask}
 
 
+def overwrites(entry, leg):
+    """Fields that an ETF or FX entry's leg sets outright: the ETF prices, or its group's rates."""
+    if entry.kind == ETF:
+        return etf_fields(entry, leg)
+    if entry.kind == FX:
+        return {group_field("rate_bid", entry.group): leg.bid, group_field("rate_ask", entry.group): leg.ask}
+    return None
+
+
 def recompute(basket, views):
     """Row of a basket from the views of its legs, its weights and cash, reduced to the field widths."""
     row = {name: 0 for name in ROW_FIELDS}
-    row["nav_bid"] = row["nav_ask"] = basket.cash
+    row[group_field("nav_bid", 0)] = row[group_field("nav_ask", 0)] = basket.cash
+    row[group_field("rate_bid", 0)] = row[group_field("rate_ask", 0)] = RATE_ONE
     counts = [0] * SLOTS
     for entry in basket.entries:
         leg = views[entry.key]
         for name, value in contribution(entry, leg).items():
             row[name] += value
-        if entry.etf:
-            row.update(etf_fields(entry, leg))
+        row.update(overwrites(entry, leg) or {})
         if leg.speculative:
             counts[leg.slot] += 1
     row = {name: to_unsigned(value, FIELD_BITS[name]) for name, value in row.items()}
@@ -136,6 +182,32 @@ def unpack_counts(word):
 def sorted_ok(entries):
     keys = [(entry.slice << LEG_BITS) | entry.leg for entry in entries]
     return all(entry.leg < LEGS_PER_SLICE for entry in entries) and all(a < b for a, b in zip(keys, keys[1:]))
+
+
+def list_fault(entries):
+    """Why a pass skips a list: "order" or "fx" for the first entry out of order or of a wrong kind or group (the
+    order is checked first), else "fx" when a foreign group holds normal entries but no FX entry, else None."""
+    previous = None
+    fx_groups = set()
+    priced = set()
+    for entry in entries:
+        key = (entry.slice << LEG_BITS) | entry.leg
+        if entry.leg >= LEGS_PER_SLICE or (previous is not None and key <= previous):
+            return "order"
+        if entry.kind == ETF and entry.group != 0:
+            return "fx"
+        if entry.kind == FX and (entry.group == 0 or entry.group in fx_groups):
+            return "fx"
+        if entry.kind not in (NORMAL, ETF, FX):
+            return "fx"
+        previous = key
+        if entry.kind == FX:
+            fx_groups.add(entry.group)
+        if entry.kind == NORMAL:
+            priced.add(entry.group)
+    if any(group != 0 and group not in fx_groups for group in priced):
+        return "fx"
+    return None
 
 
 class World:
@@ -181,7 +253,7 @@ class Capture:
         self.basket = basket
         self.pass_number = pass_number
         self.fields = {name: 0 for name in ROW_FIELDS}
-        self.etf_written = False
+        self.written = set()
         self.count_changes = [0] * SLOTS
 
 
@@ -256,8 +328,8 @@ class Environment:
         for number, entry in self.world.members(key):
             before = contribution(entry, old)
             after = contribution(entry, leg)
-            delta = {name: after[name] - before[name] for name in before}
-            etf = etf_fields(entry, leg) if entry.etf else None
+            delta = {name: after.get(name, 0) - before.get(name, 0) for name in before | after}
+            etf = overwrites(entry, leg)
             self.walks.append((due, number, delta, etf, self.pass_number if marked else None, epoch))
             self.epoch_busy[epoch] += 1
         self.world.legs[key] = leg
@@ -280,7 +352,7 @@ class Environment:
                     capture.fields[name] += value
                 if etf:
                     capture.fields.update(etf)
-                    capture.etf_written = True
+                    capture.written.update(etf)
             self.epoch_busy[epoch] -= 1
         self.walks = keep
 
@@ -302,9 +374,10 @@ class Environment:
                 capture = Capture(number, fix["pass_number"])
             target = {}
             for name in ROW_FIELDS:
-                if name in ETF_FIELDS and capture.etf_written:
+                overwritten = name in ETF_FIELDS or name.startswith("rate")
+                if overwritten and name in capture.written:
                     value = capture.fields[name]
-                elif name in ETF_FIELDS:
+                elif overwritten:
                     value = fix[name]
                 else:
                     value = fix[name] + capture.fields[name]
@@ -472,7 +545,7 @@ class Environment:
             bank = (valid & ready).bit_length() - 1
             if valid & (valid - 1):
                 self.fail(f"pass command offered to several banks {valid:#x}")
-            fix = FIX.unpack(int(dut.fix_req_data.value))
+            fix = flatten_fix(FIX.unpack(int(dut.fix_req_data.value)))
             if fix["basket"] % BANKS != bank:
                 self.fail(f"command for basket {fix['basket']} sent to bank {bank}")
             if self.fix_waiting:

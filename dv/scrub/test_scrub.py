@@ -10,24 +10,25 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 import ecc
 from bank_types import Layout
 
-from scrub_model import (BANKS, BASKETS, EPOCHS, EV_CORRECT, EV_ORDER, EV_PASS, EV_RETRY, EV_SWAP, FIX_ABORT,
-                         FIX_CHECK, FIX_OPEN, HOST_DELETE, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP, HOST_WRITE,
-                         LIST_ROW, ROW_FIELDS, SCRUB_BASKET, SCRUB_ENTRIES, SLOTS, STATUS, TBL_BASKET,
-                         TBL_BASKET_INIT, TBL_CHANNEL, TBL_INDIRECT, TBL_LEG_BASIS, TBL_LEG_CONFIG, TBL_LEG_STATE,
-                         TBL_LIST0, TBL_LIST1, TBL_SCRUB_BASKET, TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SYMBOL,
-                         RELEASE_DELAY, Basket, Entry, Environment, Leg, World, sorted_ok, unpack_counts)
+from scrub_model import (BANKS, BASKETS, EPOCHS, EV_CORRECT, EV_FX_LIST, EV_ORDER, EV_PASS, EV_RETRY, EV_SWAP,
+                         FIX_ABORT, FIX_CHECK, FIX_OPEN, HOST_DELETE, HOST_INSERT, HOST_READ, HOST_REQ, HOST_RSP,
+                         HOST_WRITE, LIST_ROW, ROW_FIELDS, SCRUB_BASKET, SCRUB_BASKET_BITS, SCRUB_ENTRIES,
+                         SCRUB_ENTRY_BITS, SLOTS, STATUS, TBL_BASKET, TBL_BASKET_INIT, TBL_CHANNEL, TBL_INDIRECT,
+                         TBL_LEG_BASIS, TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LIST0, TBL_LIST1, TBL_SCRUB_BASKET,
+                         TBL_SCRUB_LIST0, TBL_SCRUB_LIST1, TBL_SYMBOL, RELEASE_DELAY, Basket, Entry, Environment, Leg,
+                         World, sorted_ok, unpack_counts)
 
 POPULATED = 8
 WATCHDOG = 5000
-SWEEP_LIMIT = 5120
+SWEEP_LIMIT = 2100
 MEM_LIST, MEM_BASKET = 4, 5
 REPORT = Layout(("valid", 1), ("count_only", 1), ("uncorrectable", 1), ("mem", 3), ("set", 1), ("slice", 2), ("addr", 16))
 REPORT_LANES = 4
-LIST_CODE = ecc.code_width(ecc.SCRUB_ENTRY)
-BASKET_CODE = ecc.code_width(ecc.SCRUB_BASKET)
+LIST_CODE = ecc.code_width(SCRUB_ENTRY_BITS)
+BASKET_CODE = ecc.code_width(SCRUB_BASKET_BITS)
 ROUND_LIMIT = 200_000
 MAX_PRICE = (1 << 31) - 1
-EVENTS = 5
+EVENTS = 6
 
 
 def log(dut, text):
@@ -157,7 +158,7 @@ class Bench:
 
     def outcomes(self):
         counts = self.counts()
-        return counts[EV_PASS] + counts[EV_CORRECT] + counts[EV_RETRY] + counts[EV_ORDER]
+        return counts[EV_PASS] + counts[EV_CORRECT] + counts[EV_RETRY] + counts[EV_ORDER] + counts[EV_FX_LIST]
 
     def status(self):
         return STATUS.unpack(int(self.dut.status.value))
@@ -272,7 +273,7 @@ class Bench:
         await self.wait_for(lambda: int(dut.scrub_idle.value), WATCHDOG, "scrubber at rest")
         await ClockCycles(dut.clk, 2)
         self.env.check_clean()
-        log(dut, f"scrubbed, pass/correct/retry/swap/order {self.counts()}")
+        log(dut, f"scrubbed, pass/correct/retry/swap/order/fx-list {self.counts()}")
 
     async def settle(self):
         await self.wait_for(lambda: not self.env.walks, WATCHDOG, "walks to land")
@@ -435,12 +436,12 @@ async def test_corrupt_corrected(dut):
     bench = await setup(dut, 12)
     await bench.bring_up()
     rows = bench.env.rows
-    rows[0].fields["nav_bid"] += 12345
+    rows[0].fields["nav_bid0"] += 12345
     rows[1].fields["coverage"] += 7
     rows[1].fields["bad_critical"] += 1
-    rows[2].fields["nav_ask"] ^= 1 << 79
+    rows[2].fields["nav_ask0"] ^= 1 << 79
     rows[3].fields["etf_raw_ask"] ^= 8
-    rows[4].fields["nav_bid"] = (rows[4].fields["nav_bid"] + (1 << 64)) % (1 << 80)
+    rows[4].fields["nav_bid0"] = (rows[4].fields["nav_bid0"] + (1 << 64)) % (1 << 80)
     log(dut, "baskets 0 to 4 corrupted")
     await bench.scrub_until(POPULATED + 2)
     counts = bench.counts()
@@ -935,7 +936,7 @@ async def swap_with_releases(bench, holds, release=None):
     await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
     await ClockCycles(dut.clk, 2)
     counts = bench.counts()
-    log(dut, f"swap done, pass/correct/retry/swap/order {counts}")
+    log(dut, f"swap done, pass/correct/retry/swap/order/fx-list {counts}")
     assert counts[EV_SWAP] == 1 and counts[EV_RETRY] == 0 and counts[EV_ORDER] == 0, f"{counts}"
     assert not env.check_holds, f"checks of baskets {sorted(env.check_holds)} were never held"
     return answered
@@ -998,7 +999,7 @@ async def test_swap_halted_critical(dut):
     await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
     await ClockCycles(dut.clk, 2)
     counts = bench.counts()
-    log(dut, f"swap done, pass/correct/retry/swap/order {counts}")
+    log(dut, f"swap done, pass/correct/retry/swap/order/fx-list {counts}")
     assert counts[EV_SWAP] == 1
     assert counts[EV_CORRECT] == 0 and counts[EV_PASS] == 0 and counts[EV_RETRY] == 0
     assert all(bench.read_set_sel()), "a basket stayed on set 0"
@@ -1037,7 +1038,7 @@ async def test_swap_order_and_retry(dut):
     await bench.wait_for(lambda: int(dut.swap_active.value) == 0, 4 * ROUND_LIMIT, "end of the swap")
     await ClockCycles(dut.clk, 2)
     counts = bench.counts()
-    log(dut, f"swap done, pass/correct/retry/swap/order {counts}")
+    log(dut, f"swap done, pass/correct/retry/swap/order/fx-list {counts}")
     assert counts[EV_ORDER] == 1 and counts[EV_RETRY] == 1 and counts[EV_SWAP] == 1, f"{counts}"
     assert all(bench.read_set_sel()), "a basket stayed on set 0"
     assert bench.env.rows[2].rebuilding == 1, "the basket with a list out of order left rebuilding"
@@ -1150,13 +1151,14 @@ def basket_word(basket):
 
 @cocotb.test()
 async def test_init_sweep(dut):
-    """Words of both sets left with errors before a reset are swept to the all-zero code word within 5,120 cycles,
+    """Words of both sets left with errors before a reset are swept to the all-zero code word within 2,100 cycles,
     and neither the host, the passes nor the patrol find an error in them afterwards."""
     bench = await setup(dut, 31)
     bench.env.on_check = None
     rng = bench.rng
     sets = range(2 if bench.shadow else 1)
-    lists = sorted({0, 2047, 2048, 30000, 32767} | {rng.randrange(SCRUB_ENTRIES) for _ in range(40)})
+    lists = sorted({0, 2047, 2048, 30000, 32767, 32768, 38911, 38912, SCRUB_ENTRIES - 1} |
+                   {rng.randrange(SCRUB_ENTRIES) for _ in range(40)})
     words = sorted({0, 1023} | {rng.randrange(BASKETS) for _ in range(20)})
     for weight_set in sets:
         for address in lists:
@@ -1209,11 +1211,11 @@ async def test_correctable_words(dut):
     flipped_entry = bench.place_of(0, 2)
     bench.plant(MEM_LIST, 0, planted_entry, 7)
     bench.plant(MEM_BASKET, 0, 1, BASKET_CODE - 1)
-    bench.plant(MEM_BASKET, 0, 3, ecc.SCRUB_BASKET + 2)
+    bench.plant(MEM_BASKET, 0, 3, SCRUB_BASKET_BITS + 2)
     word = bench.entry_words[(0, flipped_entry)]
     rsp = await bench.host(HOST_WRITE, TBL_SCRUB_LIST0, flipped_entry, word, flip={"valid": 1, "bit0": 20})
     assert rsp["error"] == 0
-    assert bench.peek(MEM_LIST, 0, flipped_entry) == ecc.flip(ecc.encode(word, ecc.SCRUB_ENTRY), 20)
+    assert bench.peek(MEM_LIST, 0, flipped_entry) == ecc.flip(ecc.encode(word, SCRUB_ENTRY_BITS), 20)
     log(dut, "one bit flipped in two list entries and two basket words")
 
     # The host reads the corrected words
@@ -1237,13 +1239,13 @@ async def test_correctable_words(dut):
         found = bench.reports_of(memory, 0, address, uncorrectable=0)
         assert len(found) >= 2, f"memory {memory} address {address} reported {len(found)} times"
     assert bench.peek(MEM_LIST, 0, planted_entry) != ecc.encode(bench.entry_words[(0, planted_entry)],
-                                                                 ecc.SCRUB_ENTRY), "a pass wrote an entry back"
+                                                                 SCRUB_ENTRY_BITS), "a pass wrote an entry back"
     log(dut, f"{len(bench.reports)} corrected reads reported, passes exact")
 
     # The patrol writes the corrected words back
-    clean = {(MEM_LIST, address): ecc.encode(bench.entry_words[(0, address)], ecc.SCRUB_ENTRY)
+    clean = {(MEM_LIST, address): ecc.encode(bench.entry_words[(0, address)], SCRUB_ENTRY_BITS)
              for address in (planted_entry, flipped_entry)}
-    clean.update({(MEM_BASKET, number): ecc.encode(basket_word(world.sets[0][number]), ecc.SCRUB_BASKET)
+    clean.update({(MEM_BASKET, number): ecc.encode(basket_word(world.sets[0][number]), SCRUB_BASKET_BITS)
                   for number in (1, 3)})
     for start in ((0, 0, min(planted_entry, flipped_entry) - 1), (1, 0, 0)):
         await patrol_from(bench, *start)
@@ -1338,7 +1340,7 @@ async def test_patrol_writeback_dropped(dut):
     await ClockCycles(dut.clk, 20)
     dut.patrol_interval.value = 0
     assert bench.reports_of(MEM_LIST, 0, target, uncorrectable=0), "target row not reported"
-    assert bench.peek(MEM_LIST, 0, target) == ecc.encode(new_word, ecc.SCRUB_ENTRY), "the write-back was not dropped"
+    assert bench.peek(MEM_LIST, 0, target) == ecc.encode(new_word, SCRUB_ENTRY_BITS), "the write-back was not dropped"
     assert bench.peek(MEM_LIST, 0, following) == kept, "the next row was not written back"
     rsp = await bench.host(HOST_READ, TBL_SCRUB_LIST0, target)
     assert (rsp["ecc_error"], rsp["rdata"]) == (0, new_word)
@@ -1356,8 +1358,8 @@ async def test_uncorrectable_entry_and_word(dut):
     bench.plant(MEM_LIST, 0, bad_entry, 2, 30)
     word5 = basket_word(world.sets[0][5])
     rsp = await bench.host(HOST_WRITE, TBL_SCRUB_BASKET, 5, word5, flip={"valid": 1, "two": 1, "bit0": 0, "bit1": 99})
-    assert bench.peek(MEM_BASKET, 0, 5) == ecc.flip(ecc.encode(word5, ecc.SCRUB_BASKET), 0, 99)
-    bench.env.rows[3].fields["nav_bid"] += 5
+    assert bench.peek(MEM_BASKET, 0, 5) == ecc.flip(ecc.encode(word5, SCRUB_BASKET_BITS), 0, 99)
+    bench.env.rows[3].fields["nav_bid0"] += 5
     bench.env.rows[5].fields["coverage"] += 1
     before = {number: dict(bench.env.rows[number].fields) for number in (3, 5)}
 
@@ -1385,10 +1387,10 @@ async def test_uncorrectable_entry_and_word(dut):
 
     # The host reads the stored data bits
     rsp = await bench.host(HOST_READ, TBL_SCRUB_LIST0, bad_entry)
-    stored = bench.peek(MEM_LIST, 0, bad_entry) & ((1 << ecc.SCRUB_ENTRY) - 1)
+    stored = bench.peek(MEM_LIST, 0, bad_entry) & ((1 << SCRUB_ENTRY_BITS) - 1)
     assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 1, stored), f"entry read {rsp}"
     rsp = await bench.host(HOST_READ, TBL_SCRUB_BASKET, 5)
-    stored = bench.peek(MEM_BASKET, 0, 5) & ((1 << ecc.SCRUB_BASKET) - 1)
+    stored = bench.peek(MEM_BASKET, 0, 5) & ((1 << SCRUB_BASKET_BITS) - 1)
     assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 1, stored), f"word read {rsp}"
 
     # Rewrite the words, and both baskets are corrected in the next round
@@ -1409,7 +1411,7 @@ async def test_leg_ecc_bad_retry(dut):
     holders = [number for number, _ in bench.world.members(bad)]
     assert holders == [2], f"leg {bad} is in baskets {holders}"
     bench.env.bad_legs = {bad}
-    bench.env.rows[2].fields["nav_ask"] += 9
+    bench.env.rows[2].fields["nav_ask0"] += 9
     before = dict(bench.env.rows[2].fields)
     await bench.scrub_until(POPULATED + 2)
     counts = bench.counts()
@@ -1436,7 +1438,7 @@ async def test_rebuild_passes(dut):
     rebuilding = [0, 1, 2, 4, 6]
     for number in rebuilding:
         rows[number].rebuilding = 1
-    rows[1].fields["nav_bid"] += 3
+    rows[1].fields["nav_bid0"] += 3
     rows[3].fields["coverage"] += 2
     speculative = [entry.key for entry in bench.world.sets[0][6].entries if not entry.etf][:2]
     mark_speculative(bench, speculative, 5)
