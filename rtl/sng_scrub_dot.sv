@@ -445,11 +445,14 @@ module sng_scrub_dot
   // Accumulate each group in two halves
   // The carry out of the low half enters the high half a cycle later, so no 80-bit chain is built. One idle
   // cycle after the last term settles the sums.
+  // The group is read a stage before the sums, and the rest of that stage's term at the sums
+  /* verilator lint_off UNUSEDSIGNAL */
   side_t                                                 side;
+  side_t                                                 side_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  term_valid;
-  logic                                                  nav_term;
-  logic                                                  fx_term;
-  logic  [FX_GROUPS-1:0]                                 term_group;
+  logic  [FX_GROUPS-1:0]                                 nav_take_q;
+  logic  [FX_GROUPS-1:0]                                 fx_take_q;
   logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 bid_low_q;
   logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 bid_high_q;
   logic  [FX_GROUPS-1:0]                                 bid_carry_q;
@@ -463,10 +466,23 @@ module sng_scrub_dot
 
   assign side       = side_q[MUL_STAGES-1];
   assign term_valid = side_valid_q[MUL_STAGES-1];
-  assign nav_term   = term_valid && (side.kind == ENTRY_NORMAL);
-  assign fx_term    = term_valid && (side.kind == ENTRY_FX);
-  assign term_group = FX_GROUPS'(1) << side.group;
+  assign side_next  = side_q[MUL_STAGES-2];
   assign cash_ext   = ACC_W'(cash);
+
+  // Decode the term's group a cycle ahead, to keep the decode off the adders' paths
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nav_take_q <= '0;
+      fx_take_q  <= '0;
+    end else begin
+      nav_take_q <= '0;
+      fx_take_q  <= '0;
+      if (side_valid_q[MUL_STAGES-2]) begin
+        nav_take_q[side_next.group] <= side_next.kind == ENTRY_NORMAL;
+        fx_take_q[side_next.group]  <= side_next.kind == ENTRY_FX;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -485,8 +501,8 @@ module sng_scrub_dot
     logic [  ACC_HALF_W:0] ask_low_sum;
     logic [     ACC_W-1:0] start_value;
 
-    assign bid_addend  = (nav_term && term_group[group]) ? ACC_W'(bid_product) : '0;
-    assign ask_addend  = (nav_term && term_group[group]) ? ACC_W'(ask_product) : '0;
+    assign bid_addend  = nav_take_q[group] ? ACC_W'(bid_product) : '0;
+    assign ask_addend  = nav_take_q[group] ? ACC_W'(ask_product) : '0;
     assign bid_low_sum = {1'b0, bid_low_q[group]} + {1'b0, bid_addend[ACC_HALF_W-1:0]};
     assign ask_low_sum = {1'b0, ask_low_q[group]} + {1'b0, ask_addend[ACC_HALF_W-1:0]};
 
@@ -511,7 +527,7 @@ module sng_scrub_dot
         ask_carry_q[group] <= ask_low_sum[ACC_HALF_W];
         ask_high_q[group]  <= ask_high_q[group] + ask_addend[ACC_W-1:ACC_HALF_W] + ACC_HALF_W'(ask_carry_q[group]);
         // Take the group's rates from its FX leg
-        if (fx_term && term_group[group]) begin
+        if (fx_take_q[group]) begin
           rate_bid_q[group] <= side.bid;
           rate_ask_q[group] <= side.ask;
         end

@@ -228,6 +228,11 @@ module sng_scrubber_chk
   a_rebuild_only_on_check :
   assert property (fix_answer && fix_done[bank_sel].rebuild |-> fix.op != FIX_ABORT);
 
+  // The dollar group's rates are fixed at one
+  a_dollar_rates :
+  assert property (fix_valid && (fix.op == FIX_CHECK) |->
+      (fix.groups[DOLLAR_GROUP].rate_bid == RATE_ONE) && (fix.groups[DOLLAR_GROUP].rate_ask == RATE_ONE));
+
   // Patrol write-backs never follow a host write to their row
   a_writeback_clean :
   assert property (patrol_write |-> !patrol_dirty);
