@@ -193,17 +193,18 @@ module sng_scrubber_chk
         events[EV_SCRUB_PASS],
         events[EV_SCRUB_CORRECT],
         events[EV_SCRUB_RETRY],
-        events[EV_SCRUB_ORDER]
+        events[EV_SCRUB_ORDER],
+        events[EV_SCRUB_FX_LIST]
       }
   ));
   a_outcome_on_close :
   assert property (|{events[EV_SCRUB_PASS], events[EV_SCRUB_CORRECT], events[EV_SCRUB_RETRY],
-                     events[EV_SCRUB_ORDER]} |-> $fell(
+                     events[EV_SCRUB_ORDER], events[EV_SCRUB_FX_LIST]} |-> $fell(
       pass_open
   ));
 
   // Init sweep within its bound
-  localparam int unsigned SWEEP_LIMIT = 5120;
+  localparam int unsigned SWEEP_LIMIT = SCRUB_ENTRIES / LIST_GROUPS + 1;
 
   logic [12:0] since_reset_q;
 
@@ -226,6 +227,11 @@ module sng_scrubber_chk
       !events[EV_SCRUB_PASS] && !events[EV_SCRUB_CORRECT]);
   a_rebuild_only_on_check :
   assert property (fix_answer && fix_done[bank_sel].rebuild |-> fix.op != FIX_ABORT);
+
+  // The dollar group's rates are fixed at one
+  a_dollar_rates :
+  assert property (fix_valid && (fix.op == FIX_CHECK) |->
+      (fix.groups[DOLLAR_GROUP].rate_bid == RATE_ONE) && (fix.groups[DOLLAR_GROUP].rate_ask == RATE_ONE));
 
   // Patrol write-backs never follow a host write to their row
   a_writeback_clean :
