@@ -6,16 +6,18 @@ triggers before the frame that caused them has ended. Lanes 0 and 1 carry the A 
 those of venue 1. Each record on a lane is checked, sequenced against its twin lane, routed to one of four pricing
 slices by a hash of its instrument ID, and filtered against the leg's price band. An accepted price change walks the
 leg's membership list and updates every basket that holds the leg. Each updated basket is compared with the ETF's own
-quote, and a trigger leaves on the trigger stream when the spread meets the basket's threshold.
+quote, and a trigger leaves on the trigger stream when the spread meets the basket's threshold. A basket can hold
+legs quoted in other currencies, which it converts to dollars at the rates of FX legs (see Currency groups).
 
 Records are forwarded before their frame has been checked to the end. Until its frame's verdict arrives, every change
 a record makes is speculative and is undone if the frame is killed. A trigger made from such a record carries the
 frame's tag, and exactly one commit or kill message follows for that tag.
 
-The block has 1,024 baskets, 2,560 legs in each of four slices, 32,768 list entries per weight set, 8 accumulator
-banks of 128 baskets, 64 channels per venue and 8 speculation slots. Prices are signed 32-bit integers in units of
-1/10,000 dollar, weights are signed 32-bit share counts per creation unit, and basket values are held in 80-bit
-accumulators.
+The block has 1,024 baskets with eight currency groups each, 2,560 legs in each of four slices, 12,288 membership
+list entries per slice and weight set, 40,960 scrubber list entries per weight set, 8 accumulator banks of 128 baskets, 64
+channels per venue and 8 speculation slots. Prices are signed 32-bit integers in units of 1/10,000 of the leg's
+currency, FX rates are signed 32-bit integers in units of 10\ :sup:`-8` dollar, weights are signed 32-bit share counts
+per creation unit, and the values of each currency group are held in 80-bit accumulators.
 
 Performance
 -----------
@@ -29,13 +31,13 @@ The targets below hold at 320 MHz.
    * - Measure
      - Target
    * - Tick to trigger, idle block
-     - ``m_trig_tvalid`` at most 28 cycles after the beat holding byte 23 of the record is accepted, for the first
-       basket on the leg's list, whatever the leg's basis
+     - ``m_trig_tvalid`` at most 27 cycles after the beat holding byte 23 of the record is accepted, for the first
+       basket on the leg's list, whatever the leg's basis, for a dollar leg, a leg of a foreign group and an FX leg
    * - Crossbar throughput
      - at least 92 percent of eight updates a cycle, all inputs backlogged, banks uniform at random
    * - Hot leg
-     - a leg on all 1,024 baskets finishes its updates within 560 cycles on an otherwise idle block, for a tick and
-       for a basis write, which counts from the cycle the write reaches its table
+     - a leg on all 1,024 baskets, an FX leg included, finishes its updates within 560 cycles on an otherwise idle
+       block, for a tick and for a basis write, which counts from the cycle the write reaches its table
    * - Line rate
      - one-record frames back to back on all four lanes, average fan-out eight, with no frame killed for overflow
 
@@ -46,8 +48,8 @@ holds for a record whose channel is synchronized, with ``m_trig_tready`` high.
 No port shows when a walk has finished. The trigger stream carries one message a cycle, so a walk that fires ``N``
 sides needs at least ``N`` cycles on the stream, and when many baskets fire, the last trigger leaves well after the
 walk's last update. Each bank queues up to 128 triggering evaluations, which is every basket it holds, so one walk on
-an idle block is never slowed by its own triggers. To see the end of a hot-leg walk, read view 0 of the row of the
-last basket on the list until its NAV changes. The read adds the wait at the bank's background port (see Basket rows).
+an idle block is never slowed by its own triggers. To see the end of a hot-leg walk, read view 0 (or view 3 for an FX
+leg) of the leg's group in the row of the last basket on the list until it changes. The read adds the wait at the bank's background port (see Basket rows).
 
 Clock and reset
 ---------------
@@ -64,7 +66,7 @@ lost, including triggers not yet sent. No verdict message is sent for a tag that
 must treat a reset as a kill of every provisional trigger.
 
 After ``rst_n`` rises, every unit with memory runs an init sweep. The sweep clears the tables listed below, and
-``STATUS.INIT_DONE`` rises when every sweep has finished, about 5,120 cycles later (see Memory protection). The register block itself has no sweep,
+``STATUS.INIT_DONE`` rises when every sweep has finished, about 6,144 cycles later (see Memory protection). The register block itself has no sweep,
 so registers can be read and written from the first cycle after reset. Until ``INIT_DONE`` is set, the lanes hold
 ``tready`` low, the table window reports busy and ignores commands, and the trigger and NAV streams stay idle.
 
@@ -83,7 +85,7 @@ so registers can be read and written from the first cycle after reset. Until ``I
    * - Leg state
      - all zero (no price, no reference, gap epoch 0)
    * - Accumulator rows
-     - all zero
+     - all zero, every group's values and rates included
    * - Basket configuration
      - all zero, so every basket is disabled
    * - Indirection table
@@ -154,7 +156,7 @@ Top-level ports
      - message taken when high with ``tvalid``
    * - ``m_nav_tdata``
      - out
-     - 256
+     - 384
      - NAV message (``nav_msg_t``)
    * - ``m_nav_tvalid``
      - out
@@ -659,6 +661,26 @@ count, and raises no trigger inhibit. The next record walk of a basket fires if 
 captures a basis walk as any other walk, so a basis write spoils no pass. Because the basis cannot change while its
 leg is in the buffer, an undo always restores values formed under the basis in force when it runs.
 
+Currency groups
+---------------
+
+Each basket has eight currency groups, 0 to 7. Group 0 is the dollar group. It holds the dollar legs, the cash and
+the ETF entry, and its rate is exactly 1. Each of groups 1 to 7, the foreign groups, holds the legs of one currency,
+whose prices are in units of 1/10,000 of that currency. You bind a foreign group to the FX leg that prices its
+currency by exactly one FX entry in the basket's list. A group that holds no entry stays at 0 and adds nothing.
+
+An FX leg is an ordinary leg in every unit up to the fan-out engine. It has an ID, a channel, a price band, a
+staleness limit and a basis, and its records are checked, sequenced, speculated, killed and undone like those of any
+other leg. Its bid and ask are rates, in units of 10\ :sup:`-8` dollar per unit of the currency, so EUR quoted at
+1.08345 dollar is 108,345,000. Its effective bid and ask (price minus basis) are the bid rate and ask rate of every
+group that its FX entries name. The dollar group's rates are not stored. Wherever they are read, by the resolver, the
+NAV publisher or a basket row read, they read as 100,000,000 (10\ :sup:`8`).
+
+Like the ETF entry, an FX entry is always critical whatever its flag and adds no coverage. A foreign group
+whose FX leg has no price, or is stale, halted, rejected or suspect, therefore counts its FX entry in bad-critical, and
+its basket cannot fire. Basket values converted to dollars are in units of 10\ :sup:`-12` dollar (a price unit times a
+rate unit). The conversion is given under Resolver.
+
 Walks
 -----
 
@@ -674,11 +696,12 @@ moves no price, so it can fire. A resume or trade that makes a leg fresh again c
 waiting only for that leg, and the trigger carries the record's tag. A loss of freshness raises the trigger inhibit
 (see Trigger inhibit), so a halt never fires.
 
-Membership lists are leg-major and in ascending basket order, two 44-bit entries to a row. An entry holds a basket, a
-signed weight, a critical flag and an ETF flag. A list pointer gives the first row and the entry count. The walk reads
+Membership lists are leg-major and in ascending basket order, two 48-bit entries to a row. An entry holds a kind
+(normal, ETF or FX), a critical flag, a signed weight, a basket and a currency group. A list pointer gives the first row and the entry count. The walk reads
 entries first row first, entry 0 before entry 1, and ignores entry 1 of the last row when the count is odd. A leg may
-appear at most once per basket in one list. Each basket has exactly one ETF entry, on the ETF's own leg, whose weight
-is the creation-unit size (CU, positive).
+appear at most once per basket in one list. Each basket has exactly one ETF entry, on the ETF's own leg, in group 0,
+whose weight is the creation-unit size (CU, positive). A normal entry adds to the values of its own group. An FX entry
+names the foreign group whose rates its leg sets, and its weight is ignored (write 0).
 
 .. list-table:: What one list entry adds to its basket
    :header-rows: 1
@@ -686,10 +709,10 @@ is the creation-unit size (CU, positive).
 
    * - Entry
      - Effect of a walk with changes ``db``, ``da`` and new effective prices ``bid``, ``ask``
-   * - weight ``w >= 0``
-     - NAV bid += ``w * db``, NAV ask += ``w * da``
-   * - weight ``w < 0``
-     - NAV bid += ``w * da``, NAV ask += ``w * db`` (a short leg takes the opposite side)
+   * - normal, weight ``w >= 0``
+     - group bid value += ``w * db``, group ask value += ``w * da``
+   * - normal, weight ``w < 0``
+     - group bid value += ``w * da``, group ask value += ``w * db`` (a short leg takes the opposite side)
    * - freshness gain
      - coverage += ``|w|``, and bad-critical -= 1 if the entry is critical
    * - freshness loss
@@ -697,13 +720,17 @@ is the creation-unit size (CU, positive).
    * - ETF entry
      - scaled ETF bid = ``CU * bid``, scaled ETF ask = ``CU * ask``, raw ETF bid and ask = ``bid``, ``ask``
        (overwritten, 64-bit and 32-bit), bad-critical -= 1 on a gain and += 1 on a loss, no coverage
+   * - FX entry
+     - group bid rate = ``bid``, group ask rate = ``ask`` (overwritten), bad-critical -= 1 on a gain and += 1 on a
+       loss, no coverage
 
-The ETF entry is always critical whatever its flag. The ETF fields hold effective prices, so a basis on the ETF's
-own leg also moves the price that a trigger carries. An undo walk uses the same list, order and crossbar inputs as the
-walk it reverses, with the changes negated and the committed effective prices for the ETF entry, provided the leg's list pointer
-has not changed in between (see Leg configuration). A status-only walk carries no price change and leaves the ETF
-fields as they are. A walk that carries a scrub pass's capture mark (see Scrubber and weight swap) passes the mark on
-to every update it makes, ETF entry included.
+The ETF and FX entries are always critical whatever their flag. The ETF fields and the rates hold effective prices,
+so a basis on the ETF's own leg also moves the price that a trigger carries, and a basis on an FX leg moves its
+groups' rates. An undo walk uses the same list, order and crossbar inputs as the walk it reverses, with the changes
+negated and the committed effective prices for the ETF and FX entries, provided the leg's list pointer has not changed
+in between (see Leg configuration). A status-only walk carries no price change and leaves the ETF fields and the rates
+as they are. A walk that carries a scrub pass's capture mark (see Scrubber and weight swap) passes the mark on
+to every update it makes, ETF and FX entries included.
 
 Bank ``basket mod 8`` holds a basket, at row ``basket / 8``, so an ascending list rotates across the banks. Updates to
 one basket from different legs meet in its bank in an order that is free. Sums do not depend on it, so the final values
@@ -728,25 +755,34 @@ or reordered while the bank is blocked, and the block recovers as soon as the ba
 Accumulators
 ~~~~~~~~~~~~
 
-Each basket holds NAV bid and NAV ask (80-bit, wrapping modulo 2\ :sup:`80`), the scaled and raw ETF bid and ask,
-coverage (48-bit, the sum of ``|w|`` over fresh non-ETF entries) and bad-critical (16-bit signed, the number of
-critical entries whose leg is not fresh). When nothing is in flight, every basket satisfies, for the non-ETF entries of
-its active weight set,
+Each basket holds the scaled and raw ETF bid and ask, coverage (48-bit, the sum of ``|w|`` over fresh normal entries)
+and bad-critical (16-bit signed, the number of critical entries whose leg is not fresh). For each of its eight groups
+it also holds a bid value and an ask value (80-bit, wrapping modulo 2\ :sup:`80`, in carry-save form) and, for groups
+1 to 7, a bid rate and an ask rate (signed 32-bit). When nothing is in flight, every basket satisfies, for the normal
+entries of each group ``g`` of its active weight set,
 
-- NAV bid = cash + Σ\ :sub:`w≥0` ``w * bid`` + Σ\ :sub:`w<0` ``w * ask``
-- NAV ask = cash + Σ\ :sub:`w≥0` ``w * ask`` + Σ\ :sub:`w<0` ``w * bid``
+- bid value\ :sub:`g` = cash\ :sub:`g` + Σ\ :sub:`w≥0` ``w * bid`` + Σ\ :sub:`w<0` ``w * ask``
+- ask value\ :sub:`g` = cash\ :sub:`g` + Σ\ :sub:`w≥0` ``w * ask`` + Σ\ :sub:`w<0` ``w * bid``
 
-with the committed effective leg prices (price minus basis), modulo 2\ :sup:`80`. The NAV values are read as signed 80-bit numbers and are exact
-whenever the true value fits that range. A frame killed for any reason leaves every leg and every one of these fields
-bit-identical to its state before the frame.
+with the committed effective leg prices (price minus basis), modulo 2\ :sup:`80`, where cash\ :sub:`0` is the cash and
+cash\ :sub:`g` is 0 for a foreign group. The rates of a foreign group are the committed effective bid and ask of the
+leg of its FX entry (0 for a leg without a price). The values are read as signed 80-bit numbers (see Resolver) and are
+exact whenever the true value fits that range. A frame killed for any reason leaves every leg and every one of these
+fields bit-identical to its state before the frame.
 
-While a scrub pass of one of its baskets is open, the bank keeps a capture row for that basket. It holds NAV bid and
-ask in the row's carry-save form, coverage, bad-critical, the four ETF fields with a flag that shows whether a walk of
-the pass has written them, and a change for each slot count. An update of the pass basket that carries the pass's
+An update adds to its own group's values, or overwrites its group's rates for an FX entry, and changes the basket's
+other fields as before. The bank takes one update a cycle whatever the sequence of baskets and groups. Each applied
+update sends one evaluation of the basket to the resolver, which carries the update's group with its new values and
+rates.
+
+While a scrub pass of one of its baskets is open, the bank keeps a capture row for that basket. It holds each group's
+values in the row's carry-save form and its rates with a flag that shows whether a walk of the pass has written them,
+coverage, bad-critical, the four ETF fields with their own written flag, and a change for each slot count. An update of the pass basket that carries the pass's
 mark is added to the capture row in the same access that adds it to the basket's row, with the same 3:2 merge, so
 the two move together even when updates of the basket follow each other on consecutive cycles. Updates without the
 mark, with another pass number or of another basket reach the row only. Only ticks, undos and basis walks set the
-written flag, because a status-only walk never writes the ETF fields. A bank keeps one capture row, so the scrubber opens at most
+written flags, of the ETF fields for the ETF entry and of the group's rates for an FX entry, because a status-only walk
+never writes the ETF fields or the rates. A bank keeps one capture row, so the scrubber opens at most
 one pass per bank at a time.
 
 A pass command is applied in the bank's update pipeline in the order the bank takes it, between two updates.
@@ -766,31 +802,71 @@ A pass command is applied in the bank's update pipeline in the order the bank ta
    * - abort
      - stops capturing and changes nothing in the row, so an aborted swap leaves the basket rebuilding
 
-A check compares NAV bid and ask modulo 2\ :sup:`80`, coverage and bad-critical with the command's values plus the
-capture row, and the ETF fields with the capture row's where the written flag is set, and with the command's
-otherwise. The capture row counts only when the check's basket and pass number are those of the open pass. For a swap,
+A check compares every group's values modulo 2\ :sup:`80`, coverage and bad-critical with the command's values plus
+the capture row, and the ETF fields and each foreign group's rates with the capture row's where their written flag is
+set, and with the command's otherwise. The capture row counts only when the check's basket and pass number are those of the open pass. For a swap,
 the check also sets each slot count to the command's count plus the capture row's change, sets the slot's mask bit
-where that count is not 0, keeps mask bits that were already set, and clears rebuilding. A check, like an update,
-sends one evaluation of the basket to the resolver (kind ``FIX``), and such an evaluation never fires. The bank
+where that count is not 0, keeps mask bits that were already set, and clears rebuilding. A check sends eight
+evaluations of the basket to the resolver (kind ``FIX``), one for each group in the order 0 to 7, and such an
+evaluation never fires. The first seven are refresh evaluations (see Resolver). The check can hold the bank's updates
+for up to one cycle per group. The bank
 answers every command once, after it has been applied, with the command and, for a check, whether it found a
 mismatch.
 
-The ports cannot bring a basket near the ends of that range. A basket holds at most 10,240 legs (2,560 in each slice), a
-weight times a price is at most 2\ :sup:`62` in magnitude, and cash is 64-bit. The true NAV bid and ask therefore stay
-below 2\ :sup:`63` + 10,240 x 2\ :sup:`62` in magnitude, which is less than 2\ :sup:`76`, and are always exact. Values
-on the way, with some walks of a basket applied and others not, keep to the same bound. This assumes the use that the
+The ports cannot bring a group near the ends of that range. A basket holds at most 10,240 legs (2,560 in each slice),
+a weight times a price is at most 2\ :sup:`62` in magnitude, and cash is 64-bit. The true bid and ask values of a group
+therefore stay below 2\ :sup:`63` + 10,240 x 2\ :sup:`62` in magnitude, which is less than 2\ :sup:`76`, and are always
+exact. Values on the way, with some walks of a basket applied and others not, keep to the same bound. This assumes the use that the
 tables call for: each leg at most once in a basket's list, baskets initialized only while their legs hold no price, and
 leg state written in full only before that. A full leg state write to a leg whose baskets are live moves its price
-without a walk, so the NAV is off by the difference from then on until the scrubber corrects the basket.
+without a walk, so the basket's values are off by the difference from then on until the scrubber corrects the
+basket.
 
 Resolver
 --------
 
-The resolver evaluates a basket after every update that reaches it. With the NAV values read as signed 80-bit
-numbers and all arithmetic exact:
+The resolver evaluates a basket after every update that reaches it. It first converts each group to dollars. A
+group's bid value ``vb`` and ask value ``va`` are each read from their carry-save pair as ``(sum + carry) mod
+2``\ :sup:`80` taken as a signed 80-bit number. Note that this is not the plain sum of the two words read as signed
+numbers: a sum and a carry of 0x8000_0000_0000_0000_0000 each, for example, stand for 0. With the group's bid rate
+``rb`` and ask rate ``ra``, and all arithmetic exact, the converted values are
 
-- buy ETF holds when ``nav_bid - CU * etf_ask >= buy_threshold``
-- sell ETF holds when ``CU * etf_bid - nav_ask >= sell_threshold``
+.. list-table:: Conversion of group ``g``
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Value
+     - Value at or above 0
+     - Value below 0
+   * - converted bid ``cb``\ :sub:`g`
+     - ``vb * rb``
+     - ``vb * ra``
+   * - converted ask ``ca``\ :sub:`g`
+     - ``va * ra``
+     - ``va * rb``
+
+so a long holding is worth the bid rate on the bid side and a short one the ask rate. The basket's values are
+``Vbid`` = Σ\ :sub:`g` ``cb``\ :sub:`g` and ``Vask`` = Σ\ :sub:`g` ``ca``\ :sub:`g`, in units of 10\ :sup:`-12` dollar.
+Because a group's value stays below 2\ :sup:`76` in magnitude and a rate below 2\ :sup:`31`, a converted value stays
+below 2\ :sup:`107` and ``Vbid`` and ``Vask`` below 2\ :sup:`110`, so the sums are exact. The conditions scale the
+ETF terms and the thresholds by 10\ :sup:`8` to the same unit:
+
+- buy ETF holds when ``Vbid - (CU * etf_ask + buy_threshold) * 10^8 >= 0``
+- sell ETF holds when ``(CU * etf_bid - sell_threshold) * 10^8 - Vask >= 0``
+
+Here ``CU * etf_ask`` and ``CU * etf_bid`` are the scaled ETF fields. A basket that holds only dollar legs has
+``Vbid`` = 10\ :sup:`8` x ``vb`` and ``Vask`` = 10\ :sup:`8` x ``va`` of group 0, so for it the conditions are
+``vb - CU * etf_ask >= buy_threshold`` and ``CU * etf_bid - va >= sell_threshold``.
+
+The resolver keeps each basket's converted groups between evaluations and converts, in each evaluation, only the
+group that the evaluation carries. Every change of a group's values or rates reaches the resolver as an evaluation of
+that group, so this has no effect that the ports show. Each evaluation decides as if every group had been converted
+from the bank's values at the time of its update.
+
+A pass check and a host row write change several groups at once, and send one evaluation for each changed group. All
+but the last of them are refresh evaluations, which update the resolver's copy of their group and then neither fire,
+change arming nor count ``BLOCKED``. A host row write sends a single refresh evaluation of group 0, which also sets
+every other group's copy to 0.
 
 A side fires when its condition holds, ``CTRL.TRIGGER_ENABLE`` is set, the basket is enabled and not rebuilding, its
 coverage is at least its coverage threshold, its bad-critical count is 0, the trigger inhibit is off, the purity rule
@@ -802,7 +878,8 @@ Arming is kept per basket and side. Both sides are armed after reset. Firing dis
 finds the condition false re-arms it, also while other slots in the basket's mask are speculative, because the purity
 rule keeps a side from firing but not from being re-armed. An evaluation that is inhibited changes nothing, and
 neither does one whose condition holds but that may not fire, or one that meets a killed slot with a non-zero count
-in the mask. Undo, status-only, basis and scrubber updates never fire, but they do re-arm. No trigger is made for an
+in the mask. Undo, status-only, basis and scrubber updates never fire, but they do re-arm, refresh evaluations
+excepted. No trigger is made for an
 update whose slot has been killed by the time it is evaluated, and such an update changes no arming. Undo updates
 are the exception. Their own killed slot blocks them only while the basket's count for that slot is non-zero, so of a
 slot's undos only the one that brings the count to zero can re-arm.
@@ -905,14 +982,16 @@ A pass over basket ``B`` runs as follows.
 3. Every change to ``B`` that a slice forms after it has read the changed leg in this pass is added to the capture row
    as well as to the basket's row, in the same bank access. This covers ticks, undo walks, basis walks and status-only walks alike.
    The slice marks a walk when its leg has already been read in the pass.
-4. From the reads, the weights and the set's cash the scrubber recomputes NAV bid and ask by the invariant under
-   Accumulators, coverage and bad-critical from the counted-fresh flags, and the ETF fields from the list's ETF entry
-   (all four 0 when the list has none).
+4. From the reads, the weights and the set's cash the scrubber recomputes each group's bid and ask values by the
+   invariant under Accumulators (group 0 adds the cash), each foreign group's rates as the read effective bid and ask
+   of its FX entry's leg (0 for a leg without a price, and both rates 0 for a group without an FX entry), coverage and
+   bad-critical from the counted-fresh flags, with FX entries always critical and adding no coverage, and the ETF fields
+   from the list's ETF entry (all four 0 when the list has none).
 5. After the last read the scrubber waits until every drain epoch that was not drained at that point has drained, so
    that every change formed before its leg's read has reached the row.
 6. One check access then passes through the bank's update pipeline. It compares the row with the recomputed values
-   plus the capture row. The ETF fields are compared with the capture row's where a walk in the pass has written
-   them, and with the recomputed ones otherwise. A match counts ``PASS``. A mismatch writes the recomputed values plus
+   plus the capture row, every group included. The ETF fields and each group's rates are compared with the capture
+   row's where a walk in the pass has written them, and with the recomputed ones otherwise. A match counts ``PASS``. A mismatch writes the recomputed values plus
    the capture row into the row, counts ``CORRECT`` and sets the scrub-correction interrupt.
 7. The pass closes once the check has been applied. Later changes reach the corrected row as usual.
 
@@ -922,6 +1001,11 @@ still checked. Slot masks, slot counts and arming are not changed by a scrub che
 The scrubber needs each basket's list sorted by slice and then by local leg index, strictly ascending, so that each
 leg appears at most once. An entry out of that order, or with a local leg index of 2,560 or more, ends the pass
 without a check. It counts ``ORDER``, and the scrubber goes on with the next basket.
+
+A list must also bind its groups as the membership lists do. A list in which a foreign group has normal entries but no
+FX entry, a group has two or more FX entries, an FX entry is in group 0 or the ETF entry is outside group 0 ends the
+pass in the same way, without a check, and counts ``FX_LIST`` instead. A foreign group with neither normal entries nor
+an FX entry is unused and allowed, and so is an FX entry in a group without normal entries.
 
 The following table commands spoil a pass of basket ``B``: a write to ``B``'s entries or ``B``'s word in the scrubber
 tables of the set being read, a write to a membership list row with an entry for ``B``, an initialization of ``B``'s
@@ -962,11 +1046,11 @@ set, and the basket's count for that slot then goes below 0 (wrapping) until the
 rebuilding until then and cannot fire.
 
 A rebuild counts neither ``PASS`` nor ``CORRECT`` and sets no scrub-correction interrupt. A rebuild that is aborted
-counts ``RETRY`` and runs again on the new set. A new list out of order counts ``ORDER``, and the basket is left on
-the new set and rebuilding, so it never fires until you initialize its row. When every basket is done, ``SWAP``
+counts ``RETRY`` and runs again on the new set. A new list out of order counts ``ORDER`` (or ``FX_LIST``), and the
+basket is left on the new set and rebuilding, so it never fires until you initialize its row. When every basket is done, ``SWAP``
 counts, the swap-done interrupt is set and ``STATUS.SWAP_ACTIVE`` clears. A ``SWAP_START`` written during a swap is
-ignored. A swap of every basket takes about one read per entry of the new set, 32,768 in all, plus one drain barrier
-per basket, whatever the traffic.
+ignored. A swap of every basket takes about one read per entry of the new set, up to 40,960 in all, plus one drain
+barrier per basket, whatever the traffic.
 
 In a build without shadow lists the swap, weight set 1 and its tables are not built. ``BUILD.SHADOW`` then reads 0,
 ``SWAP_START`` has no effect, and commands to ``LIST1`` and ``SCRUB_LIST1`` end with ``ERROR``.
@@ -991,8 +1075,8 @@ rows are not protected, because they are transient or recomputed by the scrubber
    * - 0
      - membership lists, both sets
      - one list entry (``list_entry_t``)
-     - 44
-     - 51
+     - 48
+     - 55
      - walks, host, patrol
    * - 1
      - leg state
@@ -1015,14 +1099,14 @@ rows are not protected, because they are transient or recomputed by the scrubber
    * - 4
      - scrubber lists, both sets
      - one ``scrub_entry_t``
-     - 48
-     - 55
+     - 52
+     - 59
      - passes, host, patrol
    * - 5
      - scrubber basket words, both sets
      - one ``scrub_basket_t``
-     - 93
-     - 101
+     - 94
+     - 102
      - passes, host, patrol
    * - 6
      - leg basis
@@ -1046,7 +1130,7 @@ flipped bit. With even parity and a non-zero syndrome, or odd parity and a syndr
 is uncorrectable.
 
 A RAM row holds several code words in ascending order of their addresses from bit 0. A membership list row holds entry
-0's code word in bits 50:0 and entry 1's in bits 101:51. A symbol table bucket holds slot 0 in bits 84:0 and slot 1 in
+0's code word in bits 54:0 and entry 1's in bits 109:55. A symbol table bucket holds slot 0 in bits 84:0 and slot 1 in
 bits 169:85. A leg configuration row holds the configuration's code word in bits 110:0 and the basis's in bits
 149:111. Every other protected row holds one code word.
 
@@ -1066,13 +1150,13 @@ symbol delete, for example, rewrites the whole place.
    * - Memory
      - Sweep, cycles after reset
    * - membership lists, both sets at once
-     - 5,120
+     - 6,144
    * - leg state, leg configuration and basis
      - 2,560
    * - symbol table
      - 1,024
    * - scrubber lists and basket words, both sets
-     - at most 5,120
+     - at most 6,144
 
 Correctable errors
 ~~~~~~~~~~~~~~~~~~
@@ -1097,8 +1181,8 @@ The owner of a memory repairs it by writing the corrected word back.
   A record that writes its leg's state word also repairs that word.
 - The fan-out engines, the symbol lookups and the scrubber each run a patrol. While ``PATROL_INTERVAL`` is not 0, the
   patrol reads one row of its memories every ``PATROL_INTERVAL`` cycles, visits every row in turn and wraps around.
-  A fan-out patrol covers both list sets of its slice (10,240 rows), a lookup patrol both ways of its slice's symbol
-  table (2,048 bucket rows), and the scrubber's patrol both sets of its lists and basket words (67,584 rows). A patrol
+  A fan-out patrol covers both list sets of its slice (12,288 rows), a lookup patrol both ways of its slice's symbol
+  table (2,048 bucket rows), and the scrubber's patrol both sets of its lists and basket words (83,968 rows). A patrol
   read takes a cycle in which the memory's port is free, or a forced cycle after 64 cycles of waiting. A forced cycle
   delays one walk cycle, or makes the slice refuse a record for one cycle, so a patrol delays its unit by at most one
   cycle in 65. When the row it read has a correctable error, the patrol writes the corrected row back.
@@ -1111,7 +1195,7 @@ the fan-out patrol writes back no row that holds one. A host command that rewrit
 Each patrol starts at row 0 after reset and goes on where it stopped when ``PATROL_INTERVAL`` changes. The fan-out patrol
 reads list set 0 and then set 1, the lookup patrol way 0 and then way 1, and the scrubber's patrol the lists of set 0
 and set 1 and then the basket words of set 0 and set 1. In a build without shadow lists set 1 is left out, so the
-scrubber's round is 33,792 rows. A patrol has one row in flight, so a read that falls due while the last one is still
+scrubber's round is 41,984 rows. A patrol has one row in flight, so a read that falls due while the last one is still
 pending is not queued. The forced cycles of a symbol table command and of the lookup patrol are separate, so both
 together can make a slice refuse two records in 65 cycles.
 
@@ -1133,7 +1217,8 @@ the memory and sets the ``ECC_UNCORRECTABLE`` interrupt. ``ECC_UNCORR_LOG`` hold
      - Action
    * - membership list
      - walk
-     - the entry makes no update, and the walk goes on with the next entry
+     - the entry makes no update, and the walk goes on with the next entry. For an FX entry the group's rates stay
+       as they were until the baskets are rebuilt
    * - leg state, configuration or basis
      - record
      - the record is dropped (``ECC_DROP``), the leg is left as it is, and a gap is declared on the record's channel
@@ -1213,7 +1298,7 @@ Error injection
 bit numbers. The next command that writes to that table, in any slice, stores its code word with bit ``BIT0`` flipped
 and, when ``TWO`` is set, bit ``BIT1`` as well. ``ARMED`` then clears. A refused command also clears it and writes
 nothing. The bit numbers count from bit 0 of the stored code word, check and parity bits included. For a list row they
-count over the whole row, bits 0 to 101, and for a symbol command they count over the place that the command writes
+count over the whole row, bits 0 to 109, and for a symbol command they count over the place that the command writes
 for its own ID (an insert's new place, a delete's cleared place, or a symbol write's place). A bit number past the end
 of the word flips nothing, and with ``TWO`` set and ``BIT1`` equal to ``BIT0`` nothing is flipped. The commands that
 write are a write, an insert and a delete. A leg state write flips bits of the word it stores, also when it sets only
@@ -1232,9 +1317,14 @@ NAV publisher
 -------------
 
 When ``CTRL.PUBLISH_ENABLE`` is set, the publisher reads the baskets in ascending order, 0 to 1,023 and round again,
-and sends one ``nav_msg_t`` per basket on the NAV stream, starting at most one message every ``PUBLISH_INTERVAL``
-cycles. With 0 the banks set the rate. The publisher keeps at most four reads in flight, so it sends at most four
-messages per round trip through the background ports (see Basket rows). Values include speculative contributions.
+and sends one 384-bit ``nav_msg_t`` per basket on the NAV stream, starting at most one message every
+``PUBLISH_INTERVAL`` cycles. With 0 the banks set the rate. Each basket takes eight reads through its bank's
+background port (see Basket rows), one for each group in the order 0 to 7, and the read of group 0 also gives the row's
+coverage and flags. The publisher converts each group by the rule under Resolver, with a multiplier of its own, and
+sends ``Vbid`` and ``Vask``. It keeps at most four reads in flight, so a message takes at least two round trips
+through the background port. Values include speculative contributions. The eight reads of a basket are not made in
+one cycle, so an update that reaches the basket between them can show in some groups of the message and not in
+others.
 
 .. list-table::
    :header-rows: 1
@@ -1243,28 +1333,31 @@ messages per round trip through the background ports (see Basket rows). Values i
    * - Bits
      - Field
      - Meaning
-   * - 255:250
+   * - 383:378
      - reserved
      - 0
-   * - 249:240
+   * - 377:368
      - basket
      - basket number
-   * - 239:224
+   * - 367:352
      - flags
-     - bit 224 critical legs all fresh (bad-critical is 0), bit 225 rebuilding, bit 226 speculative (slot mask
+     - bit 352 critical legs all fresh (bad-critical is 0), bit 353 rebuilding, bit 354 speculative (slot mask
        non-zero), other bits 0
-   * - 223:176
+   * - 351:304
      - coverage
      - fresh-weight coverage
-   * - 175:160
+   * - 303:256
      - reserved
      - 0
-   * - 159:80
-     - nav_bid
-     - NAV bid, 80-bit two's complement
-   * - 79:0
-     - nav_ask
-     - NAV ask, 80-bit two's complement
+   * - 255:128
+     - v_bid
+     - ``Vbid`` in units of 10\ :sup:`-12` dollar, 128-bit two's complement
+   * - 127:0
+     - v_ask
+     - ``Vask`` in units of 10\ :sup:`-12` dollar, 128-bit two's complement
+
+``Vbid`` and ``Vask`` are exact and sign-extended to 128 bits. For a basket that holds only dollar legs they are
+10\ :sup:`8` times the bid and ask values of group 0.
 
 In a build without the publisher ``BUILD.NAV_PUB`` reads 0, ``m_nav_tvalid`` stays low and ``PUBLISH_ENABLE`` has no
 effect.
@@ -1286,8 +1379,8 @@ Registers are 32 bits wide, at 4-byte offsets. Unlisted bits read 0 and ignore w
    * - 0x0000
      - ``ID``
      - RO
-     - 0x534E4703
-     - 31:8 block identifier 0x534E47 (``SNG``), 7:0 register map version (3)
+     - 0x534E4704
+     - 31:8 block identifier 0x534E47 (``SNG``), 7:0 register map version (4)
    * - 0x0004
      - ``BUILD``
      - RO
@@ -1508,7 +1601,7 @@ event ``e`` of group instance ``i`` is at ``base + i * stride + 4 * e``.
    * - scrubber
      - 0x1380
      - 
-     - ``PASS``, ``CORRECT``, ``RETRY``, ``SWAP``, ``ORDER``
+     - ``PASS``, ``CORRECT``, ``RETRY``, ``SWAP``, ``ORDER``, ``FX_LIST``
    * - ECC, per memory code
      - 0x1400
      - 0x08
@@ -1574,12 +1667,12 @@ the others.
    * - ``LIST0``
      - 3
      - fan-out
-     - row, below 5,120
+     - row, below 6,144
      - read, write
    * - ``LIST1``
      - 4
      - fan-out
-     - row, below 5,120
+     - row, below 6,144
      - read, write
    * - ``BASKET``
      - 5
@@ -1589,17 +1682,17 @@ the others.
    * - ``BASKET_INIT``
      - 6
      - bank
-     - 9:0 basket, 11:10 view (read only)
+     - 9:0 basket, 11:10 view and 14:12 group (read only)
      - read, write (init)
    * - ``SCRUB_LIST0``
      - 7
      - scrubber
-     - entry, below 32,768
+     - entry, below 40,960
      - read, write
    * - ``SCRUB_LIST1``
      - 8
      - scrubber
-     - entry, below 32,768
+     - entry, below 40,960
      - read, write
    * - ``SCRUB_BASKET``
      - 9
@@ -1763,7 +1856,7 @@ that a record holds in the speculation buffer returns at once, and a write waits
 Membership lists
 ^^^^^^^^^^^^^^^^
 
-A row holds entry 0 in bits 43:0 and entry 1 in bits 87:44.
+A row holds entry 0 in bits 47:0 and entry 1 in bits 95:48.
 
 .. list-table:: ``list_entry_t``
    :header-rows: 1
@@ -1771,14 +1864,20 @@ A row holds entry 0 in bits 43:0 and entry 1 in bits 87:44.
 
    * - Bits
      - Field
-   * - 0
-     - ETF entry
-   * - 1
+   * - 1:0
+     - kind: 0 normal, 1 ETF, 2 FX (3 is never stored)
+   * - 2
      - critical
-   * - 33:2
-     - weight, signed (creation-unit size for the ETF entry)
-   * - 43:34
+   * - 34:3
+     - weight, signed (creation-unit size for the ETF entry, ignored for an FX entry, where you write 0)
+   * - 44:35
      - basket
+   * - 47:45
+     - currency group
+
+A write whose word holds an entry of kind 3, an FX entry in group 0 or an ETF entry outside group 0 is refused with
+``ERROR`` and writes nothing. Both entries of the row are checked, and an unused entry 1 of all zeros is a normal entry
+of group 0, which passes.
 
 Write only rows that no walk uses, or accept that a walk in progress sees the old or the new row. Rows of the inactive
 weight set are never walked outside a swap.
@@ -1806,11 +1905,14 @@ An evaluation sees either the old or the new configuration.
 Basket rows
 ^^^^^^^^^^^
 
-A write initializes the basket in address bits 9:0 in its bank: NAV bid and ask are set to the cash, coverage and the
-ETF fields to 0, bad-critical to the given count and rebuilding to the given flag. The slot mask and slot counts are
-cleared. The write does not evaluate the basket, so each side stays armed or disarmed as it was. Do
+A write initializes the basket in address bits 9:0 in its bank: group 0's bid and ask values are set to the cash
+(sum the cash sign-extended to 80 bits, carry 0), every other group's values and every rate to 0, coverage and the ETF
+fields to 0, bad-critical to the given count and rebuilding to the given flag. The slot mask and slot counts are
+cleared. The write sends the resolver one refresh evaluation of the basket (see Resolver), which neither fires nor
+changes arming, so each side stays armed or disarmed as it was. The rates of the foreign groups return with the next
+price of each FX leg or the basket's next scrub pass. Do
 it while the basket's legs hold no price, and give bad-critical as the number of critical entries of the basket, the ETF
-entry included.
+and FX entries included.
 
 The request goes to bank ``basket mod 8`` through the bank's background port, which serves it in an idle cycle or
 after at most 64 cycles of waiting. The register block and the NAV publisher take turns at that port, so a request can
@@ -1830,8 +1932,9 @@ inside the table command timeout.
    * - 80
      - rebuilding
 
-A read returns one of four views of the row, chosen by address bits 11:10. The NAV values are held in carry-save form.
-The value is ``sum + carry`` modulo 2\ :sup:`80`.
+A read returns one of four views of the row and of the group in address bits 14:12, chosen by address bits 11:10.
+The group's values are held in carry-save form, and each value is ``sum + carry`` modulo 2\ :sup:`80`, read as signed
+(see Resolver). Views 2 and 3 show the same row fields whatever the group.
 
 .. list-table:: Read views
    :header-rows: 1
@@ -1840,14 +1943,14 @@ The value is ``sum + carry`` modulo 2\ :sup:`80`.
    * - View
      - Fields
    * - 0
-     - 79:0 NAV bid sum, 159:80 NAV bid carry
+     - 79:0 group bid sum, 159:80 group bid carry
    * - 1
-     - 79:0 NAV ask sum, 159:80 NAV ask carry
+     - 79:0 group ask sum, 159:80 group ask carry
    * - 2
      - 63:0 scaled ETF bid, 127:64 scaled ETF ask, 175:128 coverage, 191:176 bad-critical
    * - 3
      - 31:0 raw ETF bid, 63:32 raw ETF ask, 111:64 slot counts (slot ``s`` in bits ``64+6s+5:64+6s``), 119:112 slot
-       mask, 121 rebuilding
+       mask, 121 rebuilding, 159:128 group bid rate, 191:160 group ask rate (100,000,000 for group 0)
 
 A slot's count is meaningful only while its mask bit is set. A freed slot can leave a stale count behind, and the
 count restarts from 0 when the bit is next set.
@@ -1855,7 +1958,7 @@ count restarts from 0 when the bit is next set.
 Scrubber tables
 ^^^^^^^^^^^^^^^
 
-Each weight set has a basket-major list of 32,768 entries and, per basket, its cash and the place of its entries.
+Each weight set has a basket-major list of 40,960 entries and, per basket, its cash and the place of its entries.
 
 .. list-table:: ``scrub_entry_t``
    :header-rows: 1
@@ -1863,16 +1966,18 @@ Each weight set has a basket-major list of 32,768 entries and, per basket, its c
 
    * - Bits
      - Field
-   * - 0
-     - ETF entry
-   * - 1
+   * - 1:0
+     - kind: 0 normal, 1 ETF, 2 FX (3 is never stored)
+   * - 2
      - critical
-   * - 33:2
-     - weight, signed
-   * - 45:34
+   * - 34:3
+     - weight, signed (ignored for an FX entry, where you write 0)
+   * - 46:35
      - local leg index
-   * - 47:46
+   * - 48:47
      - slice
+   * - 51:49
+     - currency group
 
 .. list-table:: ``scrub_basket_t``
    :header-rows: 1
@@ -1882,14 +1987,18 @@ Each weight set has a basket-major list of 32,768 entries and, per basket, its c
      - Field
    * - 13:0
      - entry count
-   * - 28:14
+   * - 29:14
      - first entry
-   * - 92:29
+   * - 93:30
      - cash, signed
+
+A list entry write is refused with ``ERROR`` and writes nothing under the same rule as a membership list row (kind 3,
+an FX entry in group 0 or an ETF entry outside group 0).
 
 Load both before you set ``SCRUB_ENABLE``. The scrubber corrects a basket to what these tables say. Place a
 basket's entries together, sorted by slice and then by local leg index, with each leg at most once. A list out of
-that order is never checked and counts ``ORDER`` (see Scrubber and weight swap). Writing a basket's entries or its
+that order is never checked and counts ``ORDER``, and one whose groups are not bound as the membership lists bind
+them counts ``FX_LIST`` (see Scrubber and weight swap). Writing a basket's entries or its
 word while its pass is open aborts the pass, which then runs again.
 
 The scrubber answers a command to any of its tables 5 cycles after it takes the command, because its lists are read
@@ -1930,7 +2039,8 @@ Bringing the block up
 4. For each instrument, insert its ID in its slice's symbol table and write its leg configuration and leg state
    (reference price, reference valid), and for a futures leg its basis. At an index that held another instrument,
    write the leg state word in full (bit 191), which also sets the basis to 0, before the basis.
-5. Write the membership lists, the basket configuration and, for every basket, its row (cash and bad-critical).
+5. Write the membership lists, with one FX entry for each foreign group in use, the basket configuration and, for
+   every basket, its row (cash and bad-critical).
 6. Write the scrubber tables.
 7. Set ``LANE_ENABLE``, then ``TRIGGER_ENABLE``, ``SCRUB_ENABLE`` and ``PUBLISH_ENABLE`` as needed.
 
@@ -1994,6 +2104,20 @@ Requests that meet
    * - scrub pass and a table command that spoils it
      - before the check is sent, the pass is aborted and retried; after it, the command is held with ``BUSY`` set
        until the check has been applied
+   * - kill of a frame that holds an FX tick
+     - the undo restores the committed rates in every basket before the leg's next walk, as for any leg, and a tick of
+       the same FX leg waiting behind it applies afterwards
+   * - FX leg halted, stale, rejected, suspect or without a price
+     - its FX entries count as bad-critical, so no basket that holds it fires
+   * - FX tick during a scrub pass
+     - the walk is marked when the pass has already read the leg, so the capture row takes the new rates and the check
+       finds no mismatch. During a swap the fan-out engines walk both lists, as for any leg
+   * - host row write and the rates of a basket
+     - the write clears every group's values and rates, and the rates return with the FX leg's next price or the
+       basket's next scrub pass, so initialize baskets only while their legs hold no price
+   * - uncorrectable list entry that is an FX entry
+     - the entry makes no update, ``ECC_STATUS.UNCORRECTABLE`` and the trigger inhibit follow, and every basket is
+       rebuilt once you clear it
    * - patrol write-back and a host write to the same RAM row
      - the write-back is dropped, so the host's data is kept in both halves of the row
    * - patrol read and a lookup or walk
