@@ -17,16 +17,14 @@ module sng_nav_pub
     input  logic                      m_nav_tready
 );
 
-  // Reads in flight go to consecutive baskets, so WINDOW up to BANKS keeps one read a bank
+  // A basket takes one read per group, all from its bank, so the reads in flight to a bank are always a run of
+  // consecutive window slots
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
   localparam int unsigned COUNT_W = $clog2(WINDOW + 1);
-  localparam int unsigned HALF_W = ACC_W / 2;
+  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(FX_GROUPS - 1);
 
   typedef struct packed {
-    logic [ACC_W-1:0] bid_sum;
-    logic [ACC_W-1:0] bid_carry;
-    logic [ACC_W-1:0] ask_sum;
-    logic [ACC_W-1:0] ask_carry;
+    group_row_t       group;
     logic [COV_W-1:0] coverage;
     logic             crit_ok;
     logic             rebuilding;
@@ -35,48 +33,74 @@ module sng_nav_pub
 
   // Read issue
   logic     [BASKET_W-1:0]               issue_q;
+  logic     [ GROUP_W-1:0]               issue_group_q;
+  logic     [WINDOW_W-1:0]               issue_slot_q;
   logic                                  present_q;
   logic     [        15:0]               wait_q;
+  logic     [        15:0]               wait_next;
   logic     [ COUNT_W-1:0]               inflight_q;
+  logic     [ COUNT_W-1:0]               inflight_next;
+  logic     [ GROUP_W-1:0]               group_next;
   logic     [   BANKS-1:0]               req_ready;
   logic                                  issued;
+  logic                                  want_next;
 
   // Responses by bank
   logic     [   BANKS-1:0]               rsp_valid;
   sample_t  [   BANKS-1:0]               rsp_sample;
-  logic     [   BANKS-1:0][WINDOW_W-1:0] bank_entry_q;
+  logic     [   BANKS-1:0][WINDOW_W-1:0] bank_slot_q;
 
   // Reorder window
   sample_t  [  WINDOW-1:0]               entry_q;
   logic     [  WINDOW-1:0]               entry_valid_q;
-  logic     [BASKET_W-1:0]               emit_q;
-  logic     [WINDOW_W-1:0]               head;
-  logic                                  emit;
-  logic     [        15:0]               emit_wait_q;
-  logic     [        15:0]               interval_wait;
-  logic                                  room_next;
-
-  // Carry-propagate add, low halves then high halves
-  logic                                  low_valid_q;
-  logic     [BASKET_W-1:0]               low_basket_q;
-  logic     [  HALF_W-1:0]               high_bid_sum_q;
-  logic     [  HALF_W-1:0]               high_bid_carry_q;
-  logic     [  HALF_W-1:0]               high_ask_sum_q;
-  logic     [  HALF_W-1:0]               high_ask_carry_q;
-  logic     [   COV_W-1:0]               low_coverage_q;
-  logic     [        15:0]               low_flags_q;
-  logic     [    HALF_W:0]               low_bid_q;
-  logic     [    HALF_W:0]               low_ask_q;
-  logic                                  out_valid_q;
-  nav_msg_t                              out_msg_q;
-  logic                                  out_advance;
-  logic                                  low_advance;
-  logic     [  HALF_W-1:0]               high_bid;
-  logic     [  HALF_W-1:0]               high_ask;
+  logic     [WINDOW_W-1:0]               head_q;
+  logic     [ GROUP_W-1:0]               head_group_q;
   sample_t                               head_sample;
+  logic                                  take;
+  logic     [        15:0]               interval_wait;
 
-  if ((WINDOW < 2) || (WINDOW > BANKS) || (WINDOW != (1 << WINDOW_W))) begin : g_window_check
-    $error("WINDOW must be a power of two from 2 to BANKS");
+  // Operand stage, one group for two cycles: bid, then ask
+  logic                                  operand_valid_q;
+  logic                                  operand_ask_q;
+  logic                                  operand_first_q;
+  logic                                  operand_last_q;
+  logic     [   ACC_W-1:0]               value_bid_q;
+  logic     [   ACC_W-1:0]               value_ask_q;
+  logic     [ PRICE_W-1:0]               rate_bid_q;
+  logic     [ PRICE_W-1:0]               rate_ask_q;
+  logic     [   ACC_W-1:0]               value_bid;
+  logic     [   ACC_W-1:0]               value_ask;
+  logic     [ PRICE_W-1:0]               head_rate_bid;
+  logic     [ PRICE_W-1:0]               head_rate_ask;
+  logic                                  operand_free;
+  logic                                  step;
+  logic                                  advance;
+  logic     [   COV_W-1:0]               basket_coverage_q;
+  logic     [        15:0]               basket_flags_q;
+
+  // Accumulators of the converted values, carry-save
+  logic     [ VALUE_W-1:0]               bid_sum_q;
+  logic     [ VALUE_W-1:0]               bid_carry_q;
+  logic     [ VALUE_W-1:0]               ask_sum_q;
+  logic     [ VALUE_W-1:0]               ask_carry_q;
+  logic     [ VALUE_W-1:0]               mac_sum;
+  logic     [ VALUE_W-1:0]               mac_carry;
+  logic     [ VALUE_W-1:0]               v_bid;
+  logic     [ VALUE_W-1:0]               v_ask;
+
+  // Message
+  logic                                  final_q;
+  logic                                  final_fire;
+  logic     [   COV_W-1:0]               final_coverage_q;
+  logic     [        15:0]               final_flags_q;
+  logic     [BASKET_W-1:0]               out_basket_q;
+  logic     [        15:0]               emit_wait_q;
+  logic                                  out_valid_q;
+  logic                                  out_advance;
+  nav_msg_t                              out_msg_q;
+
+  if ((WINDOW < 2) || (WINDOW > FX_GROUPS) || (WINDOW != (1 << WINDOW_W))) begin : g_window_check
+    $error("WINDOW must be a power of two from 2 to FX_GROUPS");
   end
 
   // Connect the bank ports
@@ -85,6 +109,7 @@ module sng_nav_pub
     assign bg[bank].req = '{
             op: BG_READ,
             row: basket_row(issue_q),
+            group: issue_group_q,
             cash: '0,
             bad_critical: '0,
             rebuilding: 1'b0
@@ -92,10 +117,7 @@ module sng_nav_pub
     assign req_ready[bank] = bg[bank].req_ready;
     assign rsp_valid[bank] = bg[bank].rsp_valid;
     assign rsp_sample[bank] = '{
-            bid_sum: bg[bank].rsp.row.nav_bid_sum,
-            bid_carry: bg[bank].rsp.row.nav_bid_carry,
-            ask_sum: bg[bank].rsp.row.nav_ask_sum,
-            ask_carry: bg[bank].rsp.row.nav_ask_carry,
+            group: bg[bank].rsp.group,
             coverage: bg[bank].rsp.row.coverage,
             crit_ok: bg[bank].rsp.row.bad_critical == '0,
             rebuilding: bg[bank].rsp.rebuilding,
@@ -105,133 +127,244 @@ module sng_nav_pub
 
   assign issued = present_q && req_ready[basket_bank(issue_q)];
 
-  // Start one read every publish_interval cycles at most, back to back when the interval is 0 or 1
+  // Start a basket's reads every publish_interval cycles at most, back to back when the interval is 0 or 1. A
+  // basket's later groups follow as the window allows, also after publishing is turned off.
   assign interval_wait = (cfg.publish_interval == '0) ? '0 : cfg.publish_interval - 1'b1;
-  assign room_next = (inflight_q + COUNT_W'(1)) < COUNT_W'(WINDOW);
+  assign wait_next = (issued && (issue_group_q == '0)) ? interval_wait : (wait_q != '0) ? wait_q - 1'b1 : '0;
+  assign group_next = issued ? issue_group_q + 1'b1 : issue_group_q;
+  assign inflight_next = inflight_q + COUNT_W'(issued) - COUNT_W'(take);
+  assign want_next = (group_next != '0) || (cfg.publish_enable && (wait_next == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_q <= '0;
+      issue_group_q <= '0;
+      issue_slot_q <= '0;
       present_q <= 1'b0;
       wait_q <= '0;
     end else begin
+      wait_q <= wait_next;
+      issue_group_q <= group_next;
       if (issued) begin
-        present_q <= cfg.publish_enable && (interval_wait == '0) && room_next;
-        issue_q <= issue_q + 1'b1;
-        wait_q <= interval_wait;
-      end else if (!present_q && cfg.publish_enable && (wait_q == '0) && (inflight_q < COUNT_W'(WINDOW))) begin
-        present_q <= 1'b1;
+        issue_slot_q <= issue_slot_q + 1'b1;
+        if (issue_group_q == LAST_GROUP) begin
+          issue_q <= issue_q + 1'b1;
+        end
       end
-      if (!issued && (wait_q != '0)) begin
-        wait_q <= wait_q - 1'b1;
-      end
-    end
-  end
-
-  // Remember which window entry each bank answers into
-  always_ff @(posedge clk) begin
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (issued && (basket_bank(issue_q) == BANK_W'(bank))) begin
-        bank_entry_q[bank] <= issue_q[WINDOW_W-1:0];
+      if (!present_q || issued) begin
+        present_q <= want_next && (inflight_next < COUNT_W'(WINDOW));
       end
     end
   end
 
-  // Collect responses and release them in basket order
-  assign head = emit_q[WINDOW_W-1:0];
-  assign head_sample = entry_q[head];
-  assign emit = entry_valid_q[head] && low_advance && (emit_wait_q == '0);
-
-  // Start one message every publish_interval cycles at most
+  // Point each bank at the slot of its next answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      emit_wait_q <= '0;
-    end else if (emit) begin
-      emit_wait_q <= interval_wait;
-    end else if (emit_wait_q != '0) begin
-      emit_wait_q <= emit_wait_q - 1'b1;
+      bank_slot_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (issued && (issue_group_q == '0) && (basket_bank(issue_q) == BANK_W'(bank))) begin
+          bank_slot_q[bank] <= issue_slot_q;
+        end else if (rsp_valid[bank]) begin
+          bank_slot_q[bank] <= bank_slot_q[bank] + 1'b1;
+        end
+      end
     end
   end
+
+  // Collect responses and take them in read order
+  assign head_sample = entry_q[head_q];
+  assign take = entry_valid_q[head_q] && operand_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
-      emit_q <= '0;
+      head_q <= '0;
+      head_group_q <= '0;
       inflight_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (rsp_valid[bank]) begin
-          entry_valid_q[bank_entry_q[bank]] <= 1'b1;
+          entry_valid_q[bank_slot_q[bank]] <= 1'b1;
         end
       end
-      if (emit) begin
-        entry_valid_q[head] <= 1'b0;
-        emit_q <= emit_q + 1'b1;
+      if (take) begin
+        entry_valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+        head_group_q <= head_group_q + 1'b1;
       end
-      inflight_q <= inflight_q + COUNT_W'(issued) - COUNT_W'(emit);
+      inflight_q <= inflight_next;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (rsp_valid[bank]) begin
-        entry_q[bank_entry_q[bank]] <= rsp_sample[bank];
+        entry_q[bank_slot_q[bank]] <= rsp_sample[bank];
       end
     end
   end
 
-  // Advance the add pipeline when the output can move
-  assign out_advance = !out_valid_q || m_nav_tready;
-  assign low_advance = !low_valid_q || out_advance;
+  // Read each value as its carry-save pair summed modulo 2^80
+  sng_nav_pub_add #(
+      .WIDTH(ACC_W)
+  ) u_value_bid (
+      .a  (head_sample.group.bid_sum),
+      .b  (head_sample.group.bid_carry),
+      .sum(value_bid)
+  );
+
+  sng_nav_pub_add #(
+      .WIDTH(ACC_W)
+  ) u_value_ask (
+      .a  (head_sample.group.ask_sum),
+      .b  (head_sample.group.ask_carry),
+      .sum(value_ask)
+  );
+
+  // Pick each side's rate by the sign of its value, the dollar group at exactly one
+  always_comb begin
+    head_rate_bid = head_sample.group.rate_bid;
+    head_rate_ask = head_sample.group.rate_ask;
+    if (head_group_q == GROUP_W'(DOLLAR_GROUP)) begin
+      head_rate_bid = RATE_ONE;
+      head_rate_ask = RATE_ONE;
+    end
+  end
+
+  // Hold the operands for the bid and then the ask product
+  assign final_fire = final_q && out_advance && (emit_wait_q == '0);
+  assign advance = !final_q || final_fire;
+  assign step = operand_valid_q && advance;
+  assign operand_free = !operand_valid_q || (step && operand_ask_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      low_valid_q <= 1'b0;
-      out_valid_q <= 1'b0;
+      operand_valid_q <= 1'b0;
+      operand_ask_q   <= 1'b0;
     end else begin
-      if (low_advance) begin
-        low_valid_q <= emit;
+      if (take) begin
+        operand_valid_q <= 1'b1;
+        operand_ask_q   <= 1'b0;
+      end else if (step) begin
+        operand_valid_q <= !operand_ask_q;
+        operand_ask_q   <= !operand_ask_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      operand_first_q <= head_group_q == '0;
+      operand_last_q <= head_group_q == LAST_GROUP;
+      value_bid_q <= value_bid;
+      value_ask_q <= value_ask;
+      rate_bid_q <= value_bid[ACC_W-1] ? head_rate_ask : head_rate_bid;
+      rate_ask_q <= value_ask[ACC_W-1] ? head_rate_bid : head_rate_ask;
+      if (head_group_q == '0) begin
+        basket_coverage_q <= head_sample.coverage;
+        basket_flags_q <= '0;
+        basket_flags_q[NAV_FLAG_CRIT_OK] <= head_sample.crit_ok;
+        basket_flags_q[NAV_FLAG_REBUILDING] <= head_sample.rebuilding;
+        basket_flags_q[NAV_FLAG_SPECULATIVE] <= head_sample.speculative;
+      end
+    end
+  end
+
+  // Convert and accumulate, starting each basket from zero
+  sng_nav_pub_mac u_mac (
+      .value    (operand_ask_q ? value_ask_q : value_bid_q),
+      .rate     (operand_ask_q ? rate_ask_q : rate_bid_q),
+      .acc_sum  (operand_first_q ? '0 : (operand_ask_q ? ask_sum_q : bid_sum_q)),
+      .acc_carry(operand_first_q ? '0 : (operand_ask_q ? ask_carry_q : bid_carry_q)),
+      .sum      (mac_sum),
+      .carry    (mac_carry)
+  );
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      if (operand_ask_q) begin
+        ask_sum_q   <= mac_sum;
+        ask_carry_q <= mac_carry;
+      end else begin
+        bid_sum_q   <= mac_sum;
+        bid_carry_q <= mac_carry;
+      end
+    end
+  end
+
+  // Finish the basket after its last ask product
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_q <= 1'b0;
+    end else if (step && operand_ask_q && operand_last_q) begin
+      final_q <= 1'b1;
+    end else if (final_fire) begin
+      final_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step && operand_ask_q && operand_last_q) begin
+      final_coverage_q <= basket_coverage_q;
+      final_flags_q <= basket_flags_q;
+    end
+  end
+
+  // Resolve the sums into the message
+  sng_nav_pub_add #(
+      .WIDTH(VALUE_W)
+  ) u_total_bid (
+      .a  (bid_sum_q),
+      .b  (bid_carry_q),
+      .sum(v_bid)
+  );
+
+  sng_nav_pub_add #(
+      .WIDTH(VALUE_W)
+  ) u_total_ask (
+      .a  (ask_sum_q),
+      .b  (ask_carry_q),
+      .sum(v_ask)
+  );
+
+  // Start one message every publish_interval cycles at most
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emit_wait_q <= '0;
+    end else if (final_fire) begin
+      emit_wait_q <= interval_wait;
+    end else if (emit_wait_q != '0) begin
+      emit_wait_q <= emit_wait_q - 1'b1;
+    end
+  end
+
+  assign out_advance = !out_valid_q || m_nav_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_basket_q <= '0;
+    end else begin
       if (out_advance) begin
-        out_valid_q <= low_valid_q;
+        out_valid_q <= final_fire;
+      end
+      if (final_fire) begin
+        out_basket_q <= out_basket_q + 1'b1;
       end
     end
   end
 
-  // Add the low halves
   always_ff @(posedge clk) begin
-    if (emit) begin
-      low_basket_q <= emit_q;
-      high_bid_sum_q <= head_sample.bid_sum[ACC_W-1:HALF_W];
-      high_bid_carry_q <= head_sample.bid_carry[ACC_W-1:HALF_W];
-      high_ask_sum_q <= head_sample.ask_sum[ACC_W-1:HALF_W];
-      high_ask_carry_q <= head_sample.ask_carry[ACC_W-1:HALF_W];
-      low_coverage_q <= head_sample.coverage;
-      low_flags_q <= '0;
-      low_flags_q[NAV_FLAG_CRIT_OK] <= head_sample.crit_ok;
-      low_flags_q[NAV_FLAG_REBUILDING] <= head_sample.rebuilding;
-      low_flags_q[NAV_FLAG_SPECULATIVE] <= head_sample.speculative;
-      low_bid_q <= (HALF_W + 1)'(head_sample.bid_sum[HALF_W-1:0])
-                   + (HALF_W + 1)'(head_sample.bid_carry[HALF_W-1:0]);
-      low_ask_q <= (HALF_W + 1)'(head_sample.ask_sum[HALF_W-1:0])
-                   + (HALF_W + 1)'(head_sample.ask_carry[HALF_W-1:0]);
-    end
-  end
-
-  // Add the high halves with the low carries
-  assign high_bid = high_bid_sum_q + high_bid_carry_q + HALF_W'(low_bid_q[HALF_W]);
-  assign high_ask = high_ask_sum_q + high_ask_carry_q + HALF_W'(low_ask_q[HALF_W]);
-
-  always_ff @(posedge clk) begin
-    if (out_advance && low_valid_q) begin
+    if (final_fire) begin
       out_msg_q <= '{
           reserved_basket: '0,
-          basket: low_basket_q,
-          flags: low_flags_q,
-          coverage: low_coverage_q,
+          basket: out_basket_q,
+          flags: final_flags_q,
+          coverage: final_coverage_q,
           reserved: '0,
-          nav_bid: {high_bid, low_bid_q[HALF_W-1:0]},
-          nav_ask: {high_ask, low_ask_q[HALF_W-1:0]}
+          v_bid: v_bid,
+          v_ask: v_ask
       };
     end
   end

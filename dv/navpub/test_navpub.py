@@ -9,21 +9,31 @@ from cocotb.triggers import ReadOnly, RisingEdge
 BANKS = 8
 ROWS = 128
 BASKETS = BANKS * ROWS
-ACC_MASK = (1 << 80) - 1
+GROUPS = 8
+ACC_W = 80
+ACC_MASK = (1 << ACC_W) - 1
+VALUE_MASK = (1 << 128) - 1
+RATE_ONE = 100_000_000
 BG_READ, BG_INIT = 0, 1
-REQ_W = 89
-RSP_W = 633
+REQ_W = 92
+RSP_W = 697
 REGS, NAV = 0, 1
 CLIENT_NAME = {REGS: "register block", NAV: "publisher"}
 WATCHDOG_CYCLES = 2000
 
-ROW_FIELDS = [("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
-              ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
+ROW_FIELDS = [("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
               ("coverage", 48), ("bad_critical", 16), ("slot_count", 48),
+              ("bid_sum", 80), ("bid_carry", 80), ("ask_sum", 80), ("ask_carry", 80),
+              ("rate_bid", 32), ("rate_ask", 32),
               ("slot_mask", 8), ("rebuilding", 1)]
-NAV_FIELDS = [("reserved_basket", 6), ("basket", 10), ("flags", 16), ("coverage", 48), ("reserved", 16),
-              ("nav_bid", 80), ("nav_ask", 80)]
-REQ_FIELDS = [("op", 1), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
+NAV_FIELDS = [("reserved_basket", 6), ("basket", 10), ("flags", 16), ("coverage", 48), ("reserved", 48),
+              ("v_bid", 128), ("v_ask", 128)]
+REQ_FIELDS = [("op", 1), ("row", 7), ("group", 3), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
+# Carry-save pairs near the top bit: each reads as (sum + carry) mod 2^80, signed
+TOP = 1 << (ACC_W - 1)
+EDGE_PAIRS = [(TOP, TOP), (TOP, TOP - 1), (TOP - 1, 1), (TOP, 0), (TOP - 1, 0), (ACC_MASK, 1), (ACC_MASK, ACC_MASK),
+              (TOP + 5, TOP - 7), (TOP - 3, TOP + 1), (1, ACC_MASK - 1), (TOP | 0x1234, ACC_MASK - 0x1234)]
+EDGE_RATES = [0, 1, -1, RATE_ONE, 108_345_000, 65_432, (1 << 31) - 1, -(1 << 31)]
 
 
 def pack(fields, values):
@@ -41,12 +51,32 @@ def unpack(fields, word):
     return values
 
 
-def expected_message(basket, row):
-    """NAV message built from the bank row a read returned."""
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def convert(group, row):
+    """Converted bid and ask of one group: the value times the rate its sign picks, exact."""
+    rate_bid, rate_ask = (RATE_ONE, RATE_ONE) if group == 0 else (signed(row["rate_bid"], 32),
+                                                                   signed(row["rate_ask"], 32))
+    value_bid = signed(row["bid_sum"] + row["bid_carry"], ACC_W)
+    value_ask = signed(row["ask_sum"] + row["ask_carry"], ACC_W)
+    converted_bid = value_bid * (rate_bid if value_bid >= 0 else rate_ask)
+    converted_ask = value_ask * (rate_ask if value_ask >= 0 else rate_bid)
+    return converted_bid, converted_ask
+
+
+def expected_message(basket, rows):
+    """NAV message built from the eight group reads of one basket; the row fields come from group 0's read."""
+    row = rows[0]
     flags = int(row["bad_critical"] == 0) | (row["rebuilding"] << 1) | (int(row["slot_mask"] != 0) << 2)
+    totals = [0, 0]
+    for group, group_row in enumerate(rows):
+        for side, converted in enumerate(convert(group, group_row)):
+            totals[side] += converted
     return {"reserved_basket": 0, "basket": basket, "flags": flags, "coverage": row["coverage"], "reserved": 0,
-            "nav_bid": (row["nav_bid_sum"] + row["nav_bid_carry"]) & ACC_MASK,
-            "nav_ask": (row["nav_ask_sum"] + row["nav_ask_carry"]) & ACC_MASK}
+            "v_bid": totals[0] & VALUE_MASK, "v_ask": totals[1] & VALUE_MASK}
 
 
 class Bench:
@@ -59,12 +89,17 @@ class Bench:
         self.client_rate = 0.0       # chance the register block starts a request
         self.nav_ready = 1.0
         self.interval = 0
+        self.patterns = False        # draw carry-save pairs and rates from the edge cases
+        self.fixed = {}              # (basket, group) to fields that the bank returns for that read
+        self.received = {}
         self.pending = [[] for _ in range(BANKS)]   # accepted requests awaiting a response, in order
         self.holding = [None] * BANKS
         self.outstanding = [0] * BANKS
         self.last_grant = [NAV] * BANKS
         self.presented = [False] * BANKS
         self.expected = {}
+        self.reading = {}
+        self.group_reads = 0
         self.next_basket = 0
         self.messages = 0
         self.nav_reads = []
@@ -100,6 +135,7 @@ class Bench:
         self.last_grant = [NAV] * BANKS
         self.presented = [False] * BANKS
         self.expected = {}
+        self.reading = {}
         self.next_basket = 0
         self.nav_reads = []
         self.last_message = None
@@ -122,15 +158,29 @@ class Bench:
         self.dut.publish_enable.value = int(enable)
         self.dut.publish_interval.value = interval
 
-    def random_row(self):
+    def random_row(self, group):
         row = {name: self.rng.getrandbits(width) for name, width in ROW_FIELDS}
         if self.rng.random() < 0.5:
             row["bad_critical"] = 0
         if self.rng.random() < 0.5:
             row["slot_mask"] = 0
-        for name in ("nav_bid_sum", "nav_bid_carry", "nav_ask_sum", "nav_ask_carry"):
-            if self.rng.random() < 0.2:
-                row[name] = ACC_MASK - self.rng.getrandbits(8)
+        for side in ("bid", "ask"):
+            if self.patterns:
+                pair = self.rng.choice(EDGE_PAIRS)
+                if self.rng.random() < 0.5:
+                    pair = pair[::-1]
+                row[f"{side}_sum"], row[f"{side}_carry"] = pair
+                row[f"rate_{side}"] = self.rng.choice(EDGE_RATES) & 0xFFFFFFFF
+            elif self.rng.random() < 0.2:
+                row[f"{side}_sum"] = ACC_MASK - self.rng.getrandbits(8)
+        # The bank reads the dollar group's rates as exactly one, most of the time in this bench
+        if group == 0 and self.rng.random() < 0.7:
+            row["rate_bid"] = row["rate_ask"] = RATE_ONE
+        return row
+
+    def bank_row(self, basket, group):
+        row = self.random_row(group)
+        row.update(self.fixed.get((basket, group), {}))
         return row
 
     def drive(self):
@@ -162,6 +212,7 @@ class Bench:
             if held is None and not self.in_reset and self.rng.random() < self.client_rate:
                 # Give register reads a nonzero cash word, which tells them from the publisher's reads
                 held = {"op": self.rng.choice((BG_INIT, BG_READ)), "row": self.rng.randrange(ROWS),
+                        "group": self.rng.randrange(GROUPS),
                         "cash": self.rng.getrandbits(64) | 1, "bad_critical": self.rng.getrandbits(16),
                         "rebuilding": self.rng.getrandbits(1)}
                 self.holding[bank] = held
@@ -228,16 +279,10 @@ class Bench:
             self.progress = self.cycle
             start = max(self.cycle + self.rng.randint(*self.bank_latency),
                         self.pending[bank][-1]["due"] + 1 if self.pending[bank] else 0)
-            row = self.random_row()
+            row = self.bank_row(request["row"] * BANKS + bank, request["group"])
             self.pending[bank].append({"client": client, "due": start + 1, "row": row})
             if client == NAV:
-                basket = request["row"] * BANKS + bank
-                if basket in self.expected:
-                    self.error(f"basket {basket} read twice before it was published")
-                self.expected[basket] = expected_message(basket, row)
-                if self.nav_reads and self.cycle - self.nav_reads[-1] < max(self.interval, 1):
-                    self.error(f"reads {self.cycle - self.nav_reads[-1]} cycles apart, interval {self.interval}")
-                self.nav_reads.append(self.cycle)
+                self.nav_read(request["row"] * BANKS + bank, request["group"], row)
             else:
                 self.holding[bank] = None
                 self.outstanding[bank] += 1
@@ -249,6 +294,7 @@ class Bench:
                 self.error(f"message for basket {got['basket']} before its read, expected {self.next_basket}")
             elif got != want:
                 self.error(f"basket {self.next_basket}: got {got} want {want}")
+            self.received.setdefault(got["basket"], got)
             if self.spacing_skip:
                 self.spacing_skip -= 1
             elif self.nav_ready == 1.0 and self.last_message is not None:
@@ -258,6 +304,27 @@ class Bench:
             self.next_basket = (self.next_basket + 1) % BASKETS
             self.messages += 1
             self.progress = self.cycle
+
+    def nav_read(self, basket, group, row):
+        """Checks that a basket's groups are read 0 to 7 in a run, and the first reads of baskets are spaced."""
+        if group == 0:
+            if basket in self.expected or basket in self.reading:
+                self.error(f"basket {basket} read again before it was published")
+            if self.reading:
+                self.error(f"basket {basket} started before the groups of basket {next(iter(self.reading))}")
+            self.reading = {basket: [row]}
+            if self.nav_reads and self.cycle - self.nav_reads[-1] < max(self.interval, 1):
+                self.error(f"baskets started {self.cycle - self.nav_reads[-1]} cycles apart, "
+                           f"interval {self.interval}")
+            self.nav_reads.append(self.cycle)
+        elif basket not in self.reading or len(self.reading[basket]) != group:
+            self.error(f"basket {basket} group {group} read out of turn")
+            return
+        else:
+            self.reading[basket].append(row)
+        self.group_reads += 1
+        if group == GROUPS - 1:
+            self.expected[basket] = expected_message(basket, self.reading.pop(basket))
 
     async def cycle_loop(self):
         self.driven_rsp = 0
@@ -363,7 +430,7 @@ async def test_enable_toggle(dut):
     for _ in range(200):
         await RisingEdge(dut.clk)
     assert len(bench.nav_reads) == reads, "reads continued while publishing was off"
-    assert not bench.expected, "read left unpublished"
+    assert not bench.expected and not bench.reading, "read left unpublished"
     paused_at = bench.next_basket
     bench.configure(True, 2)
     await bench.run_until(100)
@@ -391,3 +458,49 @@ async def test_reset_mid_traffic(dut):
     bench.configure(False, 0)
     await bench.settle()
     dut._log.info("walk restarted at basket 0 after reset")
+
+
+@cocotb.test()
+async def test_conversion_edges(dut):
+    """Carry-save pairs near the top bit, both signs and extreme rates in every group, against the model."""
+    bench = await setup(dut, 6)
+    bench.patterns = True
+    bench.bank_latency = (1, 5)
+    bench.bank_ready = 0.8
+    bench.nav_ready = 0.9
+    bench.configure(True, 0)
+    cycles = await bench.run_until(400)
+    signs = {(got["v_bid"] >> 127, got["v_ask"] >> 127) for got in bench.received.values()}
+    dut._log.info("400 messages in %d cycles, sign pairs of Vbid and Vask seen: %s", cycles, sorted(signs))
+    assert len(signs) == 4, f"not every sign pair was published: {signs}"
+    bench.configure(False, 0)
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_foreign_group(dut):
+    """A dollar group and a short and long foreign group, checked against hand-worked values."""
+    bench = await setup(dut, 7)
+    zero = {"bid_sum": 0, "bid_carry": 0, "ask_sum": 0, "ask_carry": 0}
+    for basket in (0, 1):
+        for group in range(GROUPS):
+            bench.fixed[(basket, group)] = dict(zero)
+    # Basket 0: dollar bid 5,000 held as a pair that wraps, dollar ask 6,000
+    bench.fixed[(0, 0)].update(bid_sum=TOP, bid_carry=TOP + 5_000, ask_sum=6_000)
+    # Group 3 in EUR at 1.08345/1.08346: bid value -2,000 (takes the ask rate), ask value 3,000
+    bench.fixed[(0, 3)].update(bid_sum=ACC_MASK - 1_999, ask_sum=1_000, ask_carry=2_000,
+                                rate_bid=108_345_000, rate_ask=108_346_000)
+    # Basket 1: group 7 alone, ask value -1 read from a pair with both top bits set, a negative ask rate
+    bench.fixed[(1, 7)].update(bid_sum=7, ask_sum=TOP, ask_carry=TOP - 1,
+                                rate_bid=50_000_000, rate_ask=-3 & 0xFFFFFFFF)
+    bench.configure(True, 0)
+    await bench.run_until(2)
+    got = [bench.received[0], bench.received[1]]
+    want = [(5_000 * RATE_ONE - 2_000 * 108_346_000, 6_000 * RATE_ONE + 3_000 * 108_346_000),
+            (7 * 50_000_000, -1 * 50_000_000)]
+    for basket in (0, 1):
+        pair = (signed(got[basket]["v_bid"], 128), signed(got[basket]["v_ask"], 128))
+        dut._log.info("basket %d: Vbid %d, Vask %d (units of 1e-12 dollar)", basket, *pair)
+        assert pair == want[basket], f"basket {basket}: got {pair}, want {want[basket]}"
+    bench.configure(False, 0)
+    await bench.settle()
