@@ -55,9 +55,14 @@ module sng_nav_pub
   logic     [  WINDOW-1:0]               entry_valid_q;
   logic     [WINDOW_W-1:0]               head_q;
   logic     [ GROUP_W-1:0]               head_group_q;
-  sample_t                               head_sample;
   logic                                  take;
   logic     [        15:0]               interval_wait;
+
+  // Head stage, one sample out of the window
+  logic                                  head_valid_q;
+  logic     [ GROUP_W-1:0]               head_stage_group_q;
+  sample_t                               head_stage_q;
+  logic                                  head_move;
 
   // Operand stage, one group for two cycles: bid, then ask
   logic                                  operand_valid_q;
@@ -85,14 +90,14 @@ module sng_nav_pub
   logic     [ VALUE_W-1:0]               ask_carry_q;
   logic     [ VALUE_W-1:0]               mac_sum;
   logic     [ VALUE_W-1:0]               mac_carry;
-  logic     [ VALUE_W-1:0]               v_bid;
-  logic     [ VALUE_W-1:0]               v_ask;
 
   // Message
   logic                                  final_q;
   logic                                  final_fire;
   logic     [   COV_W-1:0]               final_coverage_q;
   logic     [        15:0]               final_flags_q;
+  logic     [ VALUE_W-1:0]               v_bid;
+  logic     [ VALUE_W-1:0]               v_ask;
   logic     [BASKET_W-1:0]               out_basket_q;
   logic     [        15:0]               emit_wait_q;
   logic                                  out_valid_q;
@@ -173,8 +178,8 @@ module sng_nav_pub
   end
 
   // Collect responses and take them in read order
-  assign head_sample = entry_q[head_q];
-  assign take = entry_valid_q[head_q] && operand_free;
+  assign head_move = head_valid_q && operand_free;
+  assign take = entry_valid_q[head_q] && (!head_valid_q || head_move);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,28 +210,46 @@ module sng_nav_pub
     end
   end
 
+  // Hold the head sample apart from the window, so that its mux and the value adders sit in different stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (take) begin
+      head_valid_q <= 1'b1;
+    end else if (head_move) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      head_stage_q <= entry_q[head_q];
+      head_stage_group_q <= head_group_q;
+    end
+  end
+
   // Read each value as its carry-save pair summed modulo 2^80
   sng_nav_pub_add #(
       .WIDTH(ACC_W)
   ) u_value_bid (
-      .a  (head_sample.group.bid_sum),
-      .b  (head_sample.group.bid_carry),
+      .a  (head_stage_q.group.bid_sum),
+      .b  (head_stage_q.group.bid_carry),
       .sum(value_bid)
   );
 
   sng_nav_pub_add #(
       .WIDTH(ACC_W)
   ) u_value_ask (
-      .a  (head_sample.group.ask_sum),
-      .b  (head_sample.group.ask_carry),
+      .a  (head_stage_q.group.ask_sum),
+      .b  (head_stage_q.group.ask_carry),
       .sum(value_ask)
   );
 
   // Pick each side's rate by the sign of its value, the dollar group at exactly one
   always_comb begin
-    head_rate_bid = head_sample.group.rate_bid;
-    head_rate_ask = head_sample.group.rate_ask;
-    if (head_group_q == GROUP_W'(DOLLAR_GROUP)) begin
+    head_rate_bid = head_stage_q.group.rate_bid;
+    head_rate_ask = head_stage_q.group.rate_ask;
+    if (head_stage_group_q == GROUP_W'(DOLLAR_GROUP)) begin
       head_rate_bid = RATE_ONE;
       head_rate_ask = RATE_ONE;
     end
@@ -243,7 +266,7 @@ module sng_nav_pub
       operand_valid_q <= 1'b0;
       operand_ask_q   <= 1'b0;
     end else begin
-      if (take) begin
+      if (head_move) begin
         operand_valid_q <= 1'b1;
         operand_ask_q   <= 1'b0;
       end else if (step) begin
@@ -254,19 +277,19 @@ module sng_nav_pub
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      operand_first_q <= head_group_q == '0;
-      operand_last_q <= head_group_q == LAST_GROUP;
+    if (head_move) begin
+      operand_first_q <= head_stage_group_q == '0;
+      operand_last_q <= head_stage_group_q == LAST_GROUP;
       value_bid_q <= value_bid;
       value_ask_q <= value_ask;
       rate_bid_q <= value_bid[ACC_W-1] ? head_rate_ask : head_rate_bid;
       rate_ask_q <= value_ask[ACC_W-1] ? head_rate_bid : head_rate_ask;
-      if (head_group_q == '0) begin
-        basket_coverage_q <= head_sample.coverage;
+      if (head_stage_group_q == '0) begin
+        basket_coverage_q <= head_stage_q.coverage;
         basket_flags_q <= '0;
-        basket_flags_q[NAV_FLAG_CRIT_OK] <= head_sample.crit_ok;
-        basket_flags_q[NAV_FLAG_REBUILDING] <= head_sample.rebuilding;
-        basket_flags_q[NAV_FLAG_SPECULATIVE] <= head_sample.speculative;
+        basket_flags_q[NAV_FLAG_CRIT_OK] <= head_stage_q.crit_ok;
+        basket_flags_q[NAV_FLAG_REBUILDING] <= head_stage_q.rebuilding;
+        basket_flags_q[NAV_FLAG_SPECULATIVE] <= head_stage_q.speculative;
       end
     end
   end
@@ -311,7 +334,7 @@ module sng_nav_pub
     end
   end
 
-  // Resolve the sums into the message
+  // Resolve the totals into the message
   sng_nav_pub_add #(
       .WIDTH(VALUE_W)
   ) u_total_bid (
