@@ -2,6 +2,9 @@
 
 SLOTS = 8
 ACC_BITS = 80
+FX_GROUPS = 8
+GROUP_BITS = 3
+RATE_ONE = 100_000_000
 COV_BITS = 48
 CRIT_BITS = 16
 SLOT_COUNT_BITS = 6
@@ -62,27 +65,35 @@ ORDER = Layout(("spec", 1), ("slot", 3), ("epoch", 2), ("tag", 8))
 
 MARK = Layout(("valid", 1), ("pass", 4))
 
-UPD = Layout(("kind", 3), ("basket", 10), ("etf", 1), ("prod_bid", 65), ("prod_ask", 65), ("raw_bid", 32),
-             ("raw_ask", 32), ("cov", 33), ("crit", 2), ("order", ORDER), ("slot_first", 1), ("mark", MARK))
+ENTRY_NORMAL, ENTRY_ETF, ENTRY_FX = range(3)
 
-FIX = Layout(("op", 2), ("basket", 10), ("pass", 4), ("swap", 1), ("nav_bid", 80), ("nav_ask", 80), ("coverage", 48),
+UPD = Layout(("kind", 3), ("basket", 10), ("entry", 2), ("group", GROUP_BITS), ("prod_bid", 65), ("prod_ask", 65),
+             ("raw_bid", 32), ("raw_ask", 32), ("cov", 33), ("crit", 2), ("order", ORDER), ("slot_first", 1), ("mark", MARK))
+
+GROUP_ROW = Layout(("bid_sum", 80), ("bid_carry", 80), ("ask_sum", 80), ("ask_carry", 80), ("rate_bid", 32),
+                  ("rate_ask", 32))
+
+FIX_GROUP = Layout(("nav_bid", 80), ("nav_ask", 80), ("rate_bid", 32), ("rate_ask", 32))
+
+FIX_GROUPS = Layout(*((f"group{group}", FIX_GROUP) for group in reversed(range(FX_GROUPS))))
+
+FIX = Layout(("op", 2), ("basket", 10), ("pass", 4), ("swap", 1), ("groups", FIX_GROUPS), ("coverage", 48),
              ("bad_critical", 16), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
              ("etf_raw_ask", 32), ("slot_count", 48))
 
 FIX_DONE = Layout(("rebuild", 1), ("op", 2), ("mismatch", 1))
 
-EVAL = Layout(("kind", 3), ("basket", 10), ("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80),
-              ("nav_ask_carry", 80), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
+EVAL = Layout(("kind", 3), ("basket", 10), ("group", GROUP_BITS), ("refresh_only", 1), ("clear_groups", 1),
+              ("values", GROUP_ROW), ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32),
               ("etf_raw_ask", 32), ("coverage", 48), ("bad_critical", 16), ("slot_mask", 8),
               ("slot_pending", 8), ("rebuilding", 1), ("order", ORDER))
 
-ROW = Layout(("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
-             ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
+ROW = Layout(("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
              ("coverage", 48), ("bad_critical", 16), ("slot_count", 48))
 
-BG_REQ = Layout(("op", 1), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1))
+BG_REQ = Layout(("op", 1), ("row", 7), ("group", GROUP_BITS), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1))
 
-BG_RSP = Layout(("row", ROW), ("slot_mask", 8), ("rebuilding", 1))
+BG_RSP = Layout(("row", ROW), ("group", GROUP_ROW), ("slot_mask", 8), ("rebuilding", 1))
 
 TRIG = Layout(("kind", 2), ("tag", 8), ("basket", 10), ("side", 1), ("reserved", 11), ("price", 32))
 
