@@ -1,18 +1,19 @@
 # SECDED code of the protected memories, written from the interface specification (Memory protection)
 
+from formats import LIST_ENTRY_BITS, SCRUB_BASKET_BITS, SCRUB_ENTRY_BITS
+
 CLEAN = "clean"
 CORRECTED = "corrected"
 UNCORRECTABLE = "uncorrectable"
 
 # Data widths of the protected words, by memory code
-LIST_ENTRY = 44
+LIST_ENTRY = LIST_ENTRY_BITS
 LEG_STATE = 166
 LEG_CONFIG = 103
 LEG_BASIS = 32
 SYMBOL_PLACE = 77
-SCRUB_ENTRY = 48
-SCRUB_BASKET = 93
-LEG_BASIS = 32
+SCRUB_ENTRY = SCRUB_ENTRY_BITS
+SCRUB_BASKET = SCRUB_BASKET_BITS
 
 
 def check_bits(data_width):

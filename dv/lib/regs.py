@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-ID_VALUE = 0x534E4703
+from formats import ID_VALUE, basket_address
 
 
 @dataclass(frozen=True)
@@ -88,7 +88,7 @@ TRACK_EVENTS = ["APPLIED", "DUPLICATE", "KILLED", "BAD_CHANNEL", "BAD_TYPE", "HE
 SLICE_EVENTS = ["LOOKUP_MISS", "INSERT_FAIL", "CHANNEL", "SUSPECT", "ZERO", "CROSSED", "BAND", "NO_REFERENCE",
                 "KILLED", "STALE", "UNDO", "ECC_DROP", "RANGE"]
 OUT_EVENTS = ["TRIGGER", "COMMIT", "KILL", "BLOCKED"]
-SCRUB_EVENTS = ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER"]
+SCRUB_EVENTS = ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER", "FX_LIST"]
 ECC_EVENTS = ["CORRECTED", "UNCORRECTABLE"]
 
 COUNTER_GROUPS = {
@@ -128,8 +128,8 @@ def command_word(table, op, slice_index=0, addr=0):
     return (addr & 0xFFFF) | (code & 0xF) << 16 | (op & 0x3) << 20 | (slice_index & 0x3) << 24
 
 
-def basket_row_addr(basket, view=0):
-    return (view & 0x3) << 10 | (basket & 0x3FF)
+def basket_row_addr(basket, view=0, group=0):
+    return basket_address(basket, view, group)
 
 
 def split_words(value, words=6):

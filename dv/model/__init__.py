@@ -1,5 +1,13 @@
 # Sunangelo-INAV reference model
 
+import sys
+from pathlib import Path
+
+_LIB = str(Path(__file__).resolve().parents[1] / "lib")
+if _LIB not in sys.path:
+    sys.path.append(_LIB)
+
+
 from .records import Record, QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, FLAG_HALTED
 from .parser import FrameCheck, FrameOutcome, LaneFilter, LaneTiming
 from .hashes import bucket_hash, slice_hash

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 from .state import ACC_MASK, SCALED_BITS, wrap_signed
 
-SCRUB_ENTRIES = 32768
+SCRUB_ENTRIES = 40960
 LEGS_PER_SLICE = 2560
 SLICES = 4
 PASS_SLACK = 2048

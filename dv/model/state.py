@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 ACC_BITS = 80
 ACC_MASK = (1 << ACC_BITS) - 1
 SCALED_BITS = 64
+RATE_ONE = 100_000_000
 PRICE_MIN, PRICE_MAX = -(1 << 31), (1 << 31) - 1
 
 
@@ -188,3 +189,9 @@ class Tables:
                   "coverage": coverage, "bad_critical": bad_critical}
         result.update(etf)
         return result
+
+    def expected_values(self, basket: int):
+        """Vbid and Vask of a dollar-only basket at quiescence: its NAV times RATE_ONE."""
+        expected = self.expected_basket(basket)
+        return (wrap_signed(expected["nav_bid"], ACC_BITS) * RATE_ONE,
+                wrap_signed(expected["nav_ask"], ACC_BITS) * RATE_ONE)

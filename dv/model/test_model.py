@@ -390,20 +390,21 @@ def ecc_counts(model, memory):
 def test_injection_counts_bits_over_the_row():
     guard = Protection(InavModel(start_tables()).counters)
     row = (words.list_entry(1, 0, 7, 0), words.list_entry(1, 0, 7, 1))
-    guard.arm(3, 50, 51)
+    width = words.CODE_WIDTH[LIST]
+    guard.arm(3, width - 1, width)
     flips = guard.write(3, row)
-    assert flips == {row[0]: {50}, row[1]: {0}}
+    assert flips == {row[0]: {width - 1}, row[1]: {0}}
     assert guard.state(row[0]) == guard.state(row[1]) == "corrected"
-    guard.arm(3, 60, 101)
+    guard.arm(3, width + 9, 2 * width - 1)
     guard.write(3, row)
     assert guard.state(row[0]) == "clean" and guard.state(row[1]) == "uncorrectable"
-    guard.arm(3, 102)
+    guard.arm(3, 2 * width)
     assert guard.write(3, row) == {} and not guard.flips
     guard.arm(2, 3)
     assert guard.write(3, row) == {} and guard.armed, "a write to another table leaves the injection armed"
     guard.refused(2)
     assert guard.armed is None
-    assert words.CODE_WIDTH[LIST] == 51
+    assert width == 55
 
 
 def start_tables():
@@ -444,7 +445,7 @@ def test_uncorrectable_list_entry_inhibits_until_rebuilt():
     model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
     assert model.expected_triggers() == []
     before = model.tables.baskets[0].fields()
-    model.protection.arm(3, 4, 60 - 51)
+    model.protection.arm(3, 4, 9)
     model.protection.write(3, pair_words)
     model.protection.arm(3, 2, 7)
     model.protection.write(3, pair_words)

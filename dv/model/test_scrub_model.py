@@ -159,12 +159,15 @@ def test_preload_rows_are_code_words():
     import ecc
     from scrubbing import row_width, stored_row, table_word
 
-    first, second = 0xFEDCBA98765, 0x123456789AB
-    row = stored_row("list1_3", second << 44 | first)
-    assert row & ((1 << 51) - 1) == ecc.encode(first, 44) and row >> 51 == ecc.encode(second, 44)
-    assert table_word("list1_3", row ^ 1 << 60) == (second << 44 | first, "corrected")
+    first, second = 0xDCBA98765432, 0x123456789AB
+    entry_bits, code_bits = ecc.LIST_ENTRY, ecc.code_width(ecc.LIST_ENTRY)
+    assert (entry_bits, code_bits) == (48, 55)
+    row = stored_row("list1_3", second << entry_bits | first)
+    assert row & ((1 << code_bits) - 1) == ecc.encode(first, entry_bits)
+    assert row >> code_bits == ecc.encode(second, entry_bits)
+    assert table_word("list1_3", row ^ 1 << 60) == (second << entry_bits | first, "corrected")
     assert table_word("list1_3", row ^ 1 << 60 ^ 1 << 61)[1] == "uncorrectable"
     assert stored_row("leg_state2", 5) == ecc.encode(5, 166)
     assert stored_row("basket_config4", 5) == 5
     widths = [row_width(name) for name in ("list0_0", "leg_state0", "leg_config1", "scrub_list0", "scrub_basket1")]
-    assert widths == [102, 175, 150, 55, 101]
+    assert widths == [110, 175, 150, 59, 102]

@@ -252,8 +252,9 @@ class TopTest(uvm_test):
                 continue
             expected = self.model.tables.expected_basket(number)
             flags = 1 if expected["bad_critical"] == 0 else 0
-            got = (message.nav_bid, message.nav_ask, message.coverage, message.flags)
-            want = (expected["nav_bid"], expected["nav_ask"], expected["coverage"], flags)
+            v_bid, v_ask = self.model.tables.expected_values(number)
+            got = (message.v_bid, message.v_ask, message.coverage, message.flags)
+            want = (v_bid, v_ask, expected["coverage"], flags)
             if got != want:
                 errors.append(f"NAV message of basket {number}: {got}, expected {want}")
         self.say(f"NAV stream checked for {len(numbers)} baskets, {len(errors)} wrong")

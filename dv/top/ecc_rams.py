@@ -2,6 +2,8 @@
 
 import random
 
+import ecc
+import formats
 from cocotb.triggers import ClockCycles
 
 from bench import TopTest, bit
@@ -15,11 +17,9 @@ from model.protection import (DATA_WIDTH, LEG_BASIS as MEM_LEG_BASIS, LEG_CONFIG
                               SCRUB_BASKET as MEM_SCRUB_BASKET, SCRUB_LIST as MEM_SCRUB_LIST, SYMBOL as MEM_SYMBOL,
                               decode_log)
 from regs import (CTRL_SCRUB_ENABLE, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1, OP_INSERT,
-                  OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD, SCRUB_LIST0,
-                  SCRUB_LIST1, SYMBOL, SYMBOL_SEARCH, TBL_BUSY, TBL_ECC_ERROR, TBL_ERROR, TableError, counter_address)
+                  OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, SYMBOL, SYMBOL_SEARCH, TBL_BUSY, TBL_ECC_ERROR, TBL_ERROR, TableError, counter_address)
 from scrubbing import read_slots
 from steps import Steps
-from trig import pack
 
 ECC_STATUS = 0x0100
 PATROL_INTERVAL = 0x0104
@@ -35,7 +35,7 @@ INJECT_ARMED = 1 << 31
 
 ECC_EVENTS = ("CORRECTED", "UNCORRECTABLE")
 
-LIST_ENTRY_CODE_BITS = 51
+LIST_ENTRY_CODE_BITS = ecc.code_width(formats.LIST_ENTRY_BITS)
 LEG_STATE_DATA_BITS = 166
 LEG_STATE_WRITE_ALL = 1 << 191
 PLACE_VALID = 1 << 76
@@ -71,13 +71,12 @@ def describe_log(value):
 
 def scrub_entry_data(entry):
     """Table window word of a scrubber list entry."""
-    return pack({"slice": entry.slice, "leg": entry.leg, "weight": entry.weight, "critical": int(entry.critical),
-                 "etf": int(entry.etf)}, SCRUB_ENTRY_WORD)
+    return formats.scrub_entry_word(entry)
 
 
 def scrub_basket_data(placed):
     """Table window word of a scrubber basket word."""
-    return pack({"cash": placed.cash, "first": placed.first, "count": placed.count}, SCRUB_BASKET_WORD)
+    return formats.scrub_basket_word(placed.cash, placed.first, placed.count)
 
 
 def place_of(response):
@@ -323,7 +322,7 @@ class EccModel:
 
 
 # Protected RAM models
-ROW_OFFSETS = (0, 1024, 2048, 2560, 5120, 32768)
+ROW_OFFSETS = (0, 1024, 2048, 2560, formats.LIST_ROWS, formats.SCRUB_ENTRIES)
 
 
 class ProtectedRams:
@@ -366,8 +365,9 @@ class ProtectedRams:
             state = rng.getrandbits(128) | 1
             await self.probe(f"leg state {slice_index}", LEG_STATE, 2559, slice_index, state | LEG_STATE_WRITE_ALL)
             for weight_set in (0, 1) if shadow else (0,):
-                await self.probe(f"list {weight_set} of slice {slice_index}", LIST1 if weight_set else LIST0, 5119,
-                                 slice_index, rng.getrandbits(88) | 1)
+                await self.probe(f"list {weight_set} of slice {slice_index}", LIST1 if weight_set else LIST0,
+                                 formats.LIST_ROWS - 1, slice_index,
+                                 formats.legal_list_row(rng.getrandbits(formats.LIST_ROW_BITS) | 4))
 
             # Insert three IDs of one way 0 bucket, so that the third goes to way 1
             for index in range(3):
@@ -375,10 +375,11 @@ class ProtectedRams:
                 await self.probe(f"symbol insert {index} in slice {slice_index}", SYMBOL, 0, slice_index,
                                  ident | (2557 + index) << 64, row_address=1023, op=OP_INSERT)
         for weight_set in (0, 1) if shadow else (0,):
-            await self.probe(f"scrubber list {weight_set}", SCRUB_LIST1 if weight_set else SCRUB_LIST0, 32767, 0,
-                             rng.getrandbits(48) | 1)
+            await self.probe(f"scrubber list {weight_set}", SCRUB_LIST1 if weight_set else SCRUB_LIST0,
+                             formats.SCRUB_ENTRIES - 1, 0,
+                             formats.legal_scrub_entry(rng.getrandbits(formats.SCRUB_ENTRY_BITS) | 4))
             await self.probe(f"scrubber basket word {weight_set}", SCRUB_BASKET, 1023 | (weight_set << 10), 0,
-                             rng.getrandbits(93) | 1, row_address=1023)
+                             rng.getrandbits(formats.SCRUB_BASKET_BITS) | 1, row_address=1023)
         self.log(f"{len(self.found)} protected RAM models located")
 
     async def fill(self, rows_per_cycle=256):

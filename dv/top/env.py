@@ -15,7 +15,8 @@ from pyuvm import uvm_sequencer, uvm_subscriber
 
 from model import OutputChecker
 from regs import Host
-from trig import decode_trigger, decode_nav
+from formats import decode_nav
+from trig import decode_trigger
 
 PERIOD_PS = 3124
 LANES = 4

@@ -2,6 +2,9 @@
 
 from cocotb.triggers import ClockCycles
 
+from formats import (ACC_MASK, FX_GROUPS, ID_VALUE, SCRUB_BASKET_LAYOUT, SCRUB_ENTRY_LAYOUT, VIEW_ASK, VIEW_BID,
+                     VIEW_ETF, VIEW_SLOTS, basket_address, decode_group_views, decode_row_views, list_entry_word,
+                     list_row_word, scrub_basket_word, scrub_entry_word)
 from trig import pack, signed
 
 REGISTERS = {
@@ -13,7 +16,7 @@ REGISTERS = {
     "TBL_CMD": 0x0080, "TBL_STATUS": 0x0084, "TBL_DATA0": 0x0090,
 }
 
-RESET_VALUES = {"ID": 0x534E4703, "STATUS": None, "CTRL": 0, "LANE_CTRL": 0, "MAX_FRAME": 1522,
+RESET_VALUES = {"ID": ID_VALUE, "STATUS": None, "CTRL": 0, "LANE_CTRL": 0, "MAX_FRAME": 1522,
                 "FRAME_TIMEOUT": 1024, "GAP_HOLD": 64, "TIME_PRESCALE": 319, "TBL_STATUS": None}
 
 CTRL_TRIGGER_ENABLE = 1 << 0
@@ -34,7 +37,7 @@ COUNTERS = {
     "slice": (0x1200, 0x40, 4, ["LOOKUP_MISS", "INSERT_FAIL", "CHANNEL", "SUSPECT", "ZERO", "CROSSED", "BAND",
                                 "NO_REFERENCE", "KILLED", "STALE", "UNDO", "ECC_DROP", "RANGE"]),
     "out": (0x1300, 0, 1, ["TRIGGER", "COMMIT", "KILL", "BLOCKED"]),
-    "scrub": (0x1380, 0, 1, ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER"]),
+    "scrub": (0x1380, 0, 1, ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER", "FX_LIST"]),
 }
 
 SYMBOL, LEG_CONFIG, LEG_STATE, LIST0, LIST1, BASKET, BASKET_INIT = range(7)
@@ -42,18 +45,16 @@ SCRUB_LIST0, SCRUB_LIST1, SCRUB_BASKET, INDIRECT, CHANNEL, LEG_BASIS = range(7, 
 OP_READ, OP_WRITE, OP_INSERT, OP_DELETE = range(4)
 SYMBOL_SEARCH = 1 << 15
 
-LIST_ENTRY = [("basket", 10), ("weight", 32), ("critical", 1), ("etf", 1)]
 LEG_CONFIG_WORD = [("venue", 1), ("channel", 6), ("band", 32), ("stale_limit", 16),
                    ("first1", 13), ("count1", 11), ("first0", 13), ("count0", 11)]
 BASKET_CONFIG_WORD = [("enable", 1), ("buy_threshold", 64), ("sell_threshold", 64), ("coverage_threshold", 48)]
 BASKET_INIT_WORD = [("rebuilding", 1), ("bad_critical", 16), ("cash", 64)]
-SCRUB_ENTRY_WORD = [("slice", 2), ("leg", 12), ("weight", 32), ("critical", 1), ("etf", 1)]
-SCRUB_BASKET_WORD = [("cash", 64), ("first", 15), ("count", 14)]
+SCRUB_ENTRY_WORD = SCRUB_ENTRY_LAYOUT
+SCRUB_BASKET_WORD = SCRUB_BASKET_LAYOUT
 LEG_STATE_FIELDS = [("bid", 0, 32, True), ("ask", 32, 32, True), ("last", 64, 32, True), ("reference", 96, 32, True),
                     ("update_time", 128, 16, False), ("gap_stamp", 144, 16, False), ("has_price", 160, 1, False),
                     ("reference_valid", 161, 1, False), ("halted", 162, 1, False), ("rejected", 163, 1, False),
                     ("stale", 164, 1, False), ("counted_fresh", 165, 1, False), ("speculative", 166, 1, False)]
-ACC_MASK = (1 << 80) - 1
 REFERENCE_VALID_BIT = 161
 
 
@@ -67,8 +68,7 @@ def counter_address(group, index, name):
 
 
 def list_entry(entry):
-    return pack({"basket": entry.basket, "weight": entry.weight, "critical": int(entry.critical),
-                 "etf": int(entry.etf)}, LIST_ENTRY)
+    return list_entry_word(entry)
 
 
 class Host:
@@ -172,7 +172,7 @@ class Host:
         return fields
 
     async def write_list_row(self, slice_index, weight_set, row, first, second=None):
-        word = list_entry(first) | ((list_entry(second) if second else 0) << 44)
+        word = list_row_word(first, second)
         await self.table(LIST1 if weight_set else LIST0, OP_WRITE, row, slice_index, word)
 
     async def write_basket_config(self, basket, config):
@@ -186,41 +186,39 @@ class Host:
         await self.table(BASKET_INIT, OP_WRITE, basket, word=word)
 
     async def write_scrub_entry(self, weight_set, index, slice_index, leg, entry):
-        word = pack({"slice": slice_index, "leg": leg, "weight": entry.weight, "critical": int(entry.critical),
-                     "etf": int(entry.etf)}, SCRUB_ENTRY_WORD)
+        word = scrub_entry_word(entry, slice_index, leg)
         await self.table(SCRUB_LIST1 if weight_set else SCRUB_LIST0, OP_WRITE, index, word=word)
 
     async def write_scrub_basket(self, weight_set, basket, cash, first, count):
-        word = pack({"cash": cash, "first": first, "count": count}, SCRUB_BASKET_WORD)
+        word = scrub_basket_word(cash, first, count)
         await self.table(SCRUB_BASKET, OP_WRITE, basket | (weight_set << 10), word=word)
 
+    async def read_view(self, basket, view, group=0):
+        _, word = await self.table(BASKET_INIT, OP_READ, basket_address(basket, view, group))
+        return word
+
+    async def read_group(self, basket, group):
+        """One group of a basket (views 0, 1 and 3 of that group) as a GroupView."""
+        bid = await self.read_view(basket, VIEW_BID, group)
+        ask = await self.read_view(basket, VIEW_ASK, group)
+        slots = await self.read_view(basket, VIEW_SLOTS, group)
+        return decode_group_views(bid, ask, slots)
+
+    async def read_groups(self, basket, groups=range(FX_GROUPS)):
+        return {group: await self.read_group(basket, group) for group in groups}
+
     async def read_basket(self, basket):
-        views = []
-        for view in range(4):
-            _, word = await self.table(BASKET_INIT, OP_READ, basket | (view << 10))
-            views.append(word)
-        low80 = (1 << 80) - 1
-        fields = {
-            "nav_bid": ((views[0] & low80) + ((views[0] >> 80) & low80)) & ACC_MASK,
-            "nav_ask": ((views[1] & low80) + ((views[1] >> 80) & low80)) & ACC_MASK,
-            "etf_scaled_bid": signed(views[2] & ((1 << 64) - 1), 64),
-            "etf_scaled_ask": signed((views[2] >> 64) & ((1 << 64) - 1), 64),
-            "coverage": (views[2] >> 128) & ((1 << 48) - 1),
-            "bad_critical": signed((views[2] >> 176) & 0xFFFF, 16),
-            "etf_raw_bid": signed(views[3] & 0xFFFFFFFF, 32),
-            "etf_raw_ask": signed((views[3] >> 32) & 0xFFFFFFFF, 32),
-        }
-        extra = {
-            "slot_mask": (views[3] >> 112) & 0xFF,
-            "touched": (views[3] >> 120) & 1,
-            "rebuilding": (views[3] >> 121) & 1,
-        }
+        """Row fields of a basket with the dollar group's values as nav_bid and nav_ask."""
+        views = [await self.read_view(basket, view) for view in range(4)]
+        dollar = decode_group_views(views[VIEW_BID], views[VIEW_ASK], views[VIEW_SLOTS])
+        fields, extra = decode_row_views(views[VIEW_ETF], views[VIEW_SLOTS])
+        fields = {"nav_bid": dollar.nav_bid, "nav_ask": dollar.nav_ask, **fields}
+        extra.pop("slot_counts")
         return fields, extra
 
-    async def read_nav_bid(self, basket):
-        _, word = await self.table(BASKET_INIT, OP_READ, basket)
-        low80 = (1 << 80) - 1
-        return ((word & low80) + ((word >> 80) & low80)) & ACC_MASK
+    async def read_nav_bid(self, basket, group=0):
+        word = await self.read_view(basket, VIEW_BID, group)
+        return ((word & ACC_MASK) + ((word >> 80) & ACC_MASK)) & ACC_MASK
 
     async def read_channel(self, venue, channel):
         _, word = await self.table(CHANNEL, OP_READ, (venue << 6) | channel)

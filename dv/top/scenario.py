@@ -3,6 +3,8 @@
 import random
 from dataclasses import dataclass, field
 
+import formats
+
 from model import BasketConfig, Basket, Entry, Leg, LegConfig, Record, ScrubTables, Tables, slice_hash
 from model import sorted_entries
 from model import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, FLAG_HALTED
@@ -12,7 +14,7 @@ from wire import build
 LANES = 4
 SLICES = 4
 LEGS_PER_SLICE = 2560
-LIST_ROWS = 5120
+LIST_ROWS = formats.LIST_ROWS
 UDP_BASE = 5000
 DEFAULT_BAND = 0x7FFFFFFF
 

@@ -129,9 +129,9 @@ class ScrubTest(TopTest, Steps):
         """Flips a high NAV bid bit in the basket's row and reads it back until the flip has held."""
         host = self.env.host
         for attempt in range(attempts):
-            ram, offset = self.nav_field[basket]
-            word = ram.read(basket // 8)
-            ram.write(basket // 8, word ^ (1 << (offset + bit)))
+            ram, address, offset = self.nav_field[basket]
+            word = ram.read(address)
+            ram.write(address, word ^ (1 << (offset + bit)))
             self.say(f"basket {basket}: NAV bid bit {bit} flipped in {ram.path}, attempt {attempt + 1}")
             nav = signed80(await host.read_nav_bid(basket))
             if abs(nav) >= 1 << (bit - 1):

@@ -3,19 +3,20 @@
 import random
 
 import ecc
+import formats
 from cocotb.triggers import ClockCycles
 
 from env import cycle_now
 from memories import find_rams, find_word
 from regs import (BASKET, BASKET_CONFIG_WORD, BASKET_INIT, LEG_CONFIG, LEG_CONFIG_WORD, LEG_STATE, LIST0, LIST1,
-                  OP_INSERT, OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_BASKET_WORD, SCRUB_ENTRY_WORD,
-                  SCRUB_LIST0, SCRUB_LIST1, SYMBOL, TBL_BUSY, TBL_ERROR, TableError, counter_address, list_entry)
+                  OP_INSERT, OP_READ, OP_WRITE, REGISTERS, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1,
+                  SYMBOL, TBL_BUSY, TBL_ERROR, TableError, counter_address)
 from trig import pack
 
 SCRUB_STATUS = 0x0044
 STATUS_PASS_OPEN = 1 << 16
 STATUS_SWAPPING = 1 << 17
-SCRUB_EVENTS = ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER"]
+SCRUB_EVENTS = ["PASS", "CORRECT", "RETRY", "SWAP", "ORDER", "FX_LIST"]
 LEG_STATE_WRITE_ALL = 1 << 191
 SLOTS = 8
 SLOT_COUNT_BITS = 6
@@ -38,16 +39,15 @@ def leg_config_word(config, pointers):
 
 
 def scrub_entry_word(entry):
-    return pack({"slice": entry.slice, "leg": entry.leg, "weight": entry.weight, "critical": int(entry.critical),
-                 "etf": int(entry.etf)}, SCRUB_ENTRY_WORD)
+    return formats.scrub_entry_word(entry)
 
 
 def scrub_basket_word(cash, first, count):
-    return pack({"cash": cash, "first": first, "count": count}, SCRUB_BASKET_WORD)
+    return formats.scrub_basket_word(cash, first, count)
 
 
 def list_row_word(first, second=None):
-    return list_entry(first) | ((list_entry(second) if second else 0) << 44)
+    return formats.list_row_word(first, second)
 
 
 def decode_status(value):
@@ -246,16 +246,22 @@ class Preloader:
         await self.locate(f"leg_config{slice_index}", LEG_CONFIG, slice_index, 2559, config, 103)
         state = self.sample(160)
         await self.locate(f"leg_state{slice_index}", LEG_STATE, slice_index, 2559, state | LEG_STATE_WRITE_ALL, 166)
-        await self.locate(f"list0_{slice_index}", LIST0, slice_index, 5119, self.sample(88), 88)
+        last_row = formats.LIST_ROWS - 1
+        row_bits = formats.LIST_ROW_BITS
+        await self.locate(f"list0_{slice_index}", LIST0, slice_index, last_row,
+                          formats.legal_list_row(self.sample(row_bits)), row_bits)
         if shadow:
-            await self.locate(f"list1_{slice_index}", LIST1, slice_index, 5119, self.sample(88), 88)
+            await self.locate(f"list1_{slice_index}", LIST1, slice_index, last_row,
+                              formats.legal_list_row(self.sample(row_bits)), row_bits)
 
     async def locate_scrub_tables(self, shadow=True):
         for weight_set in (0, 1) if shadow else (0,):
             table = SCRUB_LIST1 if weight_set else SCRUB_LIST0
-            await self.locate(f"scrub_list{weight_set}", table, 0, 32767, self.sample(48), 48)
-            await self.locate(f"scrub_basket{weight_set}", SCRUB_BASKET, 0, 1023, self.sample(93), 93,
-                              command_address=1023 | (weight_set << 10))
+            entry_bits, basket_bits = formats.SCRUB_ENTRY_BITS, formats.SCRUB_BASKET_BITS
+            await self.locate(f"scrub_list{weight_set}", table, 0, formats.SCRUB_ENTRIES - 1,
+                              formats.legal_scrub_entry(self.sample(entry_bits)), entry_bits)
+            await self.locate(f"scrub_basket{weight_set}", SCRUB_BASKET, 0, 1023, self.sample(basket_bits),
+                              basket_bits, command_address=1023 | (weight_set << 10))
 
     async def locate_basket_configs(self):
         """Basket configuration RAMs, one per bank, each found at the row of the bank's last basket."""
@@ -284,20 +290,25 @@ class Preloader:
 
 
 def find_nav_field(rams, basket, sum_bits):
-    """The RAM model and bit offset that hold a basket's NAV bid sum, found by its value."""
+    """The RAM model, address and bit offset that hold the bid sum of a basket's dollar group, found by its value.
+
+    The group word sits at the basket's bank row or at that row times the number of groups, whichever way the
+    bank lays out its group memory.
+    """
     if sum_bits == 0:
         raise AssertionError(f"basket {basket}: a zero NAV bid sum cannot be located")
     row = basket // 8
     hits = []
     for ram in rams:
-        if ram.depth < 128 or ram.width < 160:
+        if ram.depth < 128 or ram.width < formats.ACC_BITS:
             continue
-        word = ram.read(row)
-        if word is None:
-            continue
-        for offset in range(0, ram.width - 79):
-            if (word >> offset) & ((1 << 80) - 1) == sum_bits:
-                hits.append((ram, offset))
+        for address in sorted({row, row * formats.FX_GROUPS}):
+            word = ram.read(address) if address < ram.depth else None
+            if word is None:
+                continue
+            for offset in range(0, ram.width - formats.ACC_BITS + 1):
+                if (word >> offset) & formats.ACC_MASK == sum_bits:
+                    hits.append((ram, address, offset))
     if len(hits) != 1:
         raise AssertionError(f"the NAV bid sum of basket {basket} ({sum_bits:#x}) is in {len(hits)} RAM model "
                              f"words, expected exactly one")

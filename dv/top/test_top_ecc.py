@@ -2,6 +2,7 @@
 
 import pyuvm
 from cocotb.triggers import ClockCycles
+from formats import LIST_ROWS, SCRUB_ENTRIES, list_row_word
 
 from bench import TopTest
 from ecc_rams import (ECC_STATUS, IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, PATROL_INTERVAL, STATUS_UNCORRECTABLE,
@@ -17,7 +18,8 @@ from scrubbing import read_scrub_counters, scrub_basket_word, scrub_entry_word
 from steps import P, Steps, pair
 
 # Patrol rounds in rows, and one scanner sweep in cycles on an idle block
-PATROL_ROWS = {LIST: 10_240, SYMBOL: 2_048, SCRUB_LIST: 67_584, SCRUB_BASKET: 67_584}
+SCRUB_PATROL_ROWS = 2 * SCRUB_ENTRIES + 2 * 1_024
+PATROL_ROWS = {LIST: 2 * LIST_ROWS, SYMBOL: 2_048, SCRUB_LIST: SCRUB_PATROL_ROWS, SCRUB_BASKET: SCRUB_PATROL_ROWS}
 SWEEP = 40_960
 ROUND_MARGIN = 2_048
 
@@ -31,13 +33,13 @@ SCRUB_WAIT_LIMIT = 300_000
 def patrol_position(word):
     """Row of the word in its patrol's order: list set 0 then set 1, way 0 then way 1, scrubber lists then words."""
     if word.memory == LIST:
-        return 5_120 * word.set + word.address // 2
+        return LIST_ROWS * word.set + word.address // 2
     if word.memory == SYMBOL:
         way, bucket, _ = place_fields(word.address)
         return 1_024 * way + bucket
     if word.memory == SCRUB_LIST:
-        return 32_768 * word.set + word.address
-    return 65_536 + 1_024 * word.set + word.address
+        return SCRUB_ENTRIES * word.set + word.address
+    return 2 * SCRUB_ENTRIES + 1_024 * word.set + word.address
 
 
 def universe(seed):
@@ -295,7 +297,7 @@ class ListSet1Test(ListEntryTest):
     async def read_target(self, step):
         status, word = await self.host_read()
         first, second = self.entries()
-        expected = list_entry(first) | list_entry(second) << 44
+        expected = list_row_word(first, second)
         assert word == expected and not status & (TBL_ERROR | TBL_ECC_ERROR), \
             f"{step}: list row read {word:#x} status {status:#x}, expected {expected:#x}"
 
@@ -307,7 +309,7 @@ class ListSet1Test(ListEntryTest):
     async def lose(self):
         status, word = await self.host_read()
         first, second = self.entries()
-        stored = (list_entry(first) ^ (1 << 3) ^ (1 << 20)) | list_entry(second) << 44
+        stored = list_row_word(list_entry(first) ^ (1 << 3) ^ (1 << 20), second)
         assert status & TBL_ECC_ERROR and not status & TBL_ERROR, f"list row read status {status:#x}"
         assert word == stored, f"list row read {word:#x}, expected the stored data {stored:#x}"
         await self.expect_ecc("row read with two flipped bits")

@@ -5,10 +5,12 @@ import random
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from ecc_rams import (LOG_VALID, MEM_SCRUB_LIST, PATROL_INTERVAL, PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ERROR,
-                      EccTest, arm_injection, command, describe_log, find_place, injection_used, list_pointers,
-                      log_word, read_ecc, scrub_basket_data, scrub_entry_data)
+from ecc_rams import (LIST_ENTRY_CODE_BITS, LOG_VALID, MEM_SCRUB_BASKET, MEM_SCRUB_LIST, PATROL_INTERVAL,
+                      PLACE_VALID, STATUS_UNCORRECTABLE, TBL_ERROR, EccTest, arm_injection, command, describe_log,
+                      find_place, injection_used, list_pointers, log_word, read_ecc, scrub_basket_data,
+                      scrub_entry_data)
 from env import cycle_now, line_rate_pause
+from model.protection import CODE_WIDTH
 from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, LEG_CONFIG, LEG_STATE, LIST0, LIST1,
                   OP_WRITE, SCRUB_BASKET, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE, SYMBOL, counter_address)
 from steps import P
@@ -158,13 +160,14 @@ class EccStressTest(EccTest):
         # Inject single errors under traffic, then a double error in a walked list entry
         self.say(f"round 1: {self.events} events at line rate")
         tasks = await self.send(self.burst(traffic, self.events), wait=False)
-        await self.inject(f"the first row of {listed}'s list", LIST0, (rng.randrange(102),),
+        await self.inject(f"the first row of {listed}'s list", LIST0, (rng.randrange(2 * LIST_ENTRY_CODE_BITS),),
                           lambda: self.rewrite_row(listed, 0))
         await self.inject(f"the place of {placed}", SYMBOL, (rng.randrange(85),),
                           lambda: self.rewrite_place(placed, place))
-        await self.inject(f"scrubber entry {entry}", SCRUB_LIST0, (rng.randrange(55),),
+        await self.inject(f"scrubber entry {entry}", SCRUB_LIST0, (rng.randrange(CODE_WIDTH[MEM_SCRUB_LIST]),),
                           lambda: self.rewrite_scrub_entry(0, entry))
-        await self.inject(f"the scrubber word of basket {word_basket}", SCRUB_BASKET, (rng.randrange(101),),
+        await self.inject(f"the scrubber word of basket {word_basket}", SCRUB_BASKET,
+                          (rng.randrange(CODE_WIDTH[MEM_SCRUB_BASKET]),),
                           lambda: self.rewrite_scrub_basket(0, word_basket))
         item = u.instruments["Q0"]
         await self.inject("the state word of Q0", LEG_STATE, (rng.randrange(175),),
@@ -207,7 +210,7 @@ class EccStressTest(EccTest):
         await ClockCycles(self.dut.clk, 300)
         self.env.board.checker.judge_before = cycle_now()
         await host.write("CTRL", CTRL_TRIGGER_ENABLE | CTRL_SCRUB_ENABLE | CTRL_SWAP_START)
-        await self.inject(f"the first row of {listed}'s set 1 list", LIST1, (rng.randrange(102),),
+        await self.inject(f"the first row of {listed}'s set 1 list", LIST1, (rng.randrange(2 * LIST_ENTRY_CODE_BITS),),
                           lambda: self.rewrite_row(listed, 1))
         await self.inject(f"set 1 scrubber entry {bad_entry} of basket {last}", SCRUB_LIST1, (11, 40),
                           lambda: self.rewrite_scrub_entry(1, bad_entry))

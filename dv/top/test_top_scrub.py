@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from bench import bit
 from env import cycle_now
+from formats import SCRUB_ENTRIES
 from model import sorted_entries
 from model.state import Entry
 from regs import IRQ_SCRUB_CORRECT, counter_address
@@ -199,7 +200,7 @@ class AbortAndResetTest(ScrubTest):
 
     async def load_long(self, u):
         full, cash = self.long_list(u)
-        first = 32768 - len(full)
+        first = SCRUB_ENTRIES - len(full)
         for offset, entry in enumerate(full):
             self.preloader.write("scrub_list0", first + offset, scrub_entry_word(entry))
         await self.env.host.write_scrub_basket(0, self.basket, cash, first, len(full))

@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles
 
 from bench import bit
 from env import cycle_now
+from formats import SCRUB_BASKET_BITS, SCRUB_ENTRIES, SCRUB_ENTRY_BITS, SCRUB_ENTRY_LAYOUT, legal_kind, pack, unpack
 from model import BasketConfig, sorted_entries
 from model.state import Entry
 from regs import (CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, IRQ_SCRUB_CORRECT, IRQ_SWAP_DONE,
@@ -22,9 +23,7 @@ from steps import P
 # Table window traffic
 SPARE_FIRST = 20_000
 SPARE_COUNT = 1_000
-ENTRY_BITS = 48
-BASKET_WORD_BITS = 93
-SCRUB_ENTRIES = 32_768
+BASKET_WORD_BITS = SCRUB_BASKET_BITS
 FIRE_AT = 5_000
 BARRIER_HOLD_AT = 1_000
 BARRIER_SPOIL_AT = 3_600
@@ -55,10 +54,12 @@ def scrub_list_table(weight_set):
 
 
 def random_entry_word(rng):
-    """A scrubber entry with every field random, local leg index kept below 2,560."""
-    word = rng.getrandbits(ENTRY_BITS)
-    leg = ((word >> 34) & 0xFFF) % 2560
-    return (word & ~(0xFFF << 34)) | (leg << 34)
+    """A scrubber entry with every field random, local leg index kept below 2,560 and the kind one the window takes."""
+    fields = unpack(rng.getrandbits(SCRUB_ENTRY_BITS), SCRUB_ENTRY_LAYOUT)
+    fields["leg"] %= 2560
+    if not legal_kind(fields["kind"], fields["group"]):
+        fields["kind"] = 0
+    return pack(fields, SCRUB_ENTRY_LAYOUT)
 
 
 def status_steps(samples):

@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 
 from bench import bit
 from env import cycle_now
+from formats import SCRUB_ENTRIES
 from model import BasketConfig, InavModel, ScrubTables, pass_bound, sorted_entries
 from model.state import Entry
 from regs import (CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, INDIRECT, IRQ_SCRUB_CORRECT, IRQ_SWAP_DONE, OP_READ, OP_WRITE,
@@ -221,7 +222,7 @@ class OutOfOrderListTest(ScrubTest):
         await host.write_scrub_entry(0, first, swapped[1].slice, swapped[1].leg, swapped[1])
         await host.write_scrub_entry(0, first + 1, swapped[0].slice, swapped[0].leg, swapped[0])
         past = scrub.entries(0, 2) + [sorted_entries([(3, 2600, Entry(2, 7, False))])[0]]
-        start = 32768 - len(past)
+        start = SCRUB_ENTRIES - len(past)
         for offset, entry in enumerate(past):
             await host.write_scrub_entry(0, start + offset, entry.slice, entry.leg, entry)
         await host.write_scrub_basket(0, 2, scrub.cash(0, 2), start, len(past))
@@ -236,8 +237,8 @@ class OutOfOrderListTest(ScrubTest):
         assert counts["CORRECT"] == 0 and counts["PASS"] >= 4, f"scrub counters {counts}"
         nav = signed80(await host.read_nav_bid(1))
         assert abs(nav) >= 1 << (CORRUPT_BIT - 1), f"basket 1 was corrected although out of order ({nav:#x})"
-        ram, offset = self.nav_field[1]
-        ram.write(0, ram.read(0) ^ (1 << (offset + CORRUPT_BIT)))
+        ram, address, offset = self.nav_field[1]
+        ram.write(address, ram.read(address) ^ (1 << (offset + CORRUPT_BIT)))
         status = await host.read("IRQ_STATUS")
         assert not status & IRQ_SCRUB_CORRECT, f"IRQ_STATUS {status:#x} shows a correction"
         self.baskets_to_check = list(range(6))

@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from bank_types import FIX, FIX_ABORT, FIX_CHECK, FIX_DONE
 from bench import bit
 from env import cycle_now
+from formats import SCRUB_ENTRIES
 from model import BasketConfig, sorted_entries
 from model.hashes import slice_hash
 from model.state import Entry
@@ -29,7 +30,6 @@ FIRE_AT = 5_000
 FIRE_STEP = 2 * FIRE_AT
 EXTRA_PER_SLICE = 300
 EXTRA_LEG = 100
-SCRUB_ENTRIES = 32_768
 READ_WAIT = 3_000
 REOPEN_GAP = 200
 SETTLE = 300

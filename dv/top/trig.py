@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass
 
+from formats import NAV_LAYOUT, NavMessage, decode_nav  # noqa: F401
+
 
 def unpack(value, layout):
     """Split a packed word into fields given as (name, width), most significant first."""
@@ -25,8 +27,6 @@ def signed(value, width):
 
 
 TRIGGER_LAYOUT = [("kind", 2), ("tag", 8), ("basket", 10), ("side", 1), ("reserved", 11), ("price", 32)]
-NAV_LAYOUT = [("reserved_basket", 6), ("basket", 10), ("flags", 16), ("coverage", 48), ("reserved", 16),
-              ("nav_bid", 80), ("nav_ask", 80)]
 
 
 @dataclass(frozen=True)
@@ -46,23 +46,7 @@ class TriggerMessage:
         return text + f" (cycle {self.cycle})"
 
 
-@dataclass(frozen=True)
-class NavMessage:
-    basket: int
-    flags: int
-    coverage: int
-    nav_bid: int
-    nav_ask: int
-    cycle: int
-
-
 def decode_trigger(value, cycle) -> TriggerMessage:
     fields = unpack(value, TRIGGER_LAYOUT)
     return TriggerMessage(fields["kind"], fields["tag"], fields["basket"], fields["side"],
                           signed(fields["price"], 32), cycle)
-
-
-def decode_nav(value, cycle) -> NavMessage:
-    fields = unpack(value, NAV_LAYOUT)
-    return NavMessage(fields["basket"], fields["flags"], fields["coverage"], fields["nav_bid"],
-                      fields["nav_ask"], cycle)
