@@ -153,10 +153,10 @@ class OutputChecker:
                 chosen = sorted([index] + [others[b] for b in range(len(others)) if mask >> b & 1])
                 state = list(steps[low].before)
                 for j in chosen:
-                    for field, change in enumerate(steps[j].delta):
-                        state[field] += change
-                    if steps[j].etf is not None:
-                        state[4:] = steps[j].etf
+                    for place, change in enumerate(steps[j].delta):
+                        state[place] += change
+                    for place, value in steps[j].sets:
+                        state[place] = value
                 raw = (state[7], state[6])
                 gates = config.enable and state[2] >= config.coverage_threshold and state[3] == 0
                 if gates and raw[side] == price and state_of.conditions(tuple(state))[side]:

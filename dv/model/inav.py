@@ -9,7 +9,8 @@ from .inhibit import GapInhibit, HELD, UNKNOWN
 from .parser import FrameCheck, LaneFilter
 from .protection import Protection, UNCORRECTABLE
 from .records import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, KNOWN_TYPES
-from .state import ACC_BITS, PRICE_MAX, PRICE_MIN, Tables, wrap_signed, SCALED_BITS
+from .state import (ACC_BITS, ADDITIVE, ETF_FIELDS, PRICE_MAX, PRICE_MIN, SCALED_BITS, Tables, rate_place,
+                    wrap_signed)
 
 LANES = 4
 CHANNELS = 64
@@ -40,11 +41,18 @@ class Trigger:
 
 @dataclass(frozen=True)
 class Step:
-    """One update of one basket: the fields before it, the change to the summed fields, the ETF overwrite."""
+    """One update of one basket: the state tuple before it, the change to its summed places and the places it
+    overwrites (the ETF fields or a group's rates), as (place, value) pairs."""
     frame: object
     before: tuple
     delta: tuple
-    etf: tuple | None
+    sets: tuple = ()
+
+    @property
+    def etf(self):
+        places = dict(self.sets)
+        return tuple(places[place] for place in range(ETF_FIELDS.start, ETF_FIELDS.stop)) \
+            if ETF_FIELDS.start in places else None
 
 
 @dataclass
@@ -220,18 +228,22 @@ class InavModel:
         basket.rebuilding = False
 
     def resync(self, number):
-        """Sets the running fields of one basket to the dot product, as a scrub correction does."""
+        """Sets the running fields and groups of one basket to the dot product, as a scrub correction does."""
         basket = self.tables.baskets[number]
-        expected = self.tables.expected_basket(number)
-        basket.nav_bid = wrap_signed(expected["nav_bid"], ACC_BITS)
-        basket.nav_ask = wrap_signed(expected["nav_ask"], ACC_BITS)
+        expected = self.tables.expected_state(number)
+        for group, values in enumerate(expected["groups"]):
+            basket.value_bid[group] = wrap_signed(values["value_bid"], ACC_BITS)
+            basket.value_ask[group] = wrap_signed(values["value_ask"], ACC_BITS)
+            basket.rate_bid[group] = values["rate_bid"]
+            basket.rate_ask[group] = values["rate_ask"]
         for name in ("coverage", "bad_critical", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask"):
             setattr(basket, name, expected[name])
 
     def initialize(self, number, cash, bad_critical, rebuilding=False):
-        """A basket row initialization: NAV at the cash, coverage and the ETF fields 0, arming kept."""
+        """A basket row initialization: the dollar group at the cash, every other group and rate, coverage and the
+        ETF fields 0, arming kept."""
         basket = self.tables.baskets[number]
-        basket.nav_bid = basket.nav_ask = cash
+        basket.clear_groups(cash)
         basket.bad_critical = bad_critical
         basket.rebuilding = rebuilding
         for name in ("coverage", "etf_scaled_bid", "etf_scaled_ask", "etf_raw_bid", "etf_raw_ask"):
@@ -531,26 +543,33 @@ class InavModel:
             if frame is not None:
                 frame.baskets.add(entry.basket)
             before = basket.accumulated()
+            sets = ()
             if entry.etf:
                 if kind != STATUS:
                     bid, ask = leg.effective_bid, leg.effective_ask
                     basket.etf_raw_bid, basket.etf_raw_ask = bid, ask
                     basket.etf_scaled_bid = wrap_signed(entry.weight * bid, SCALED_BITS)
                     basket.etf_scaled_ask = wrap_signed(entry.weight * ask, SCALED_BITS)
+                    sets = tuple(zip(range(ETF_FIELDS.start, ETF_FIELDS.stop), basket.accumulated()[ETF_FIELDS]))
+            elif entry.fx:
+                if kind != STATUS:
+                    group = entry.group
+                    basket.rate_bid[group], basket.rate_ask[group] = leg.effective_bid, leg.effective_ask
+                    sets = ((rate_place(group, 0), leg.effective_bid), (rate_place(group, 1), leg.effective_ask))
             else:
+                group = entry.group
                 if entry.weight >= 0:
-                    basket.nav_bid += entry.weight * d_bid
-                    basket.nav_ask += entry.weight * d_ask
+                    basket.value_bid[group] += entry.weight * d_bid
+                    basket.value_ask[group] += entry.weight * d_ask
                 else:
-                    basket.nav_bid += entry.weight * d_ask
-                    basket.nav_ask += entry.weight * d_bid
+                    basket.value_bid[group] += entry.weight * d_ask
+                    basket.value_ask[group] += entry.weight * d_bid
                 basket.coverage += fresh_change * abs(entry.weight)
-            if entry.critical or entry.etf:
+            if entry.always_critical:
                 basket.bad_critical -= fresh_change
             after = basket.accumulated()
-            etf = after[4:] if entry.etf and kind != STATUS else None
-            delta = tuple(a - b for a, b in zip(after[:4], before[:4]))
-            self.history[entry.basket].append(Step(frame, before, delta, etf))
+            delta = tuple(after[place] - before[place] if place in ADDITIVE else 0 for place in range(len(after)))
+            self.history[entry.basket].append(Step(frame, before, delta, sets))
 
             # An update ahead of a lost entry may or may not meet the inhibit
             held = inhibited or (first_lost is not None and position > first_lost)

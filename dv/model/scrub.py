@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from .state import ACC_MASK, SCALED_BITS, wrap_signed
+from .state import DOLLAR_GROUP, FX_GROUPS, recompute_groups
 
 SCRUB_ENTRIES = 40960
 LEGS_PER_SLICE = 2560
@@ -17,10 +17,20 @@ class ScrubEntry:
     weight: int
     critical: bool = False
     etf: bool = False
+    group: int = DOLLAR_GROUP
+    fx: bool = False
 
     @property
     def key(self):
         return (self.slice, self.leg)
+
+    @property
+    def kind(self) -> int:
+        return 2 if self.fx else 1 if self.etf else 0
+
+    @property
+    def always_critical(self) -> bool:
+        return self.critical or self.etf or self.fx
 
 
 @dataclass
@@ -47,41 +57,52 @@ def in_order(entries) -> bool:
     return True
 
 
+def groups_bound(entries) -> bool:
+    """The currency rule of a basket-major list: every foreign group that holds normal entries has an FX entry, no
+    group has two, no FX entry sits in the dollar group and the ETF entry sits in nowhere else."""
+    fx_entries = [0] * FX_GROUPS
+    normal = [False] * FX_GROUPS
+    for entry in entries:
+        if entry.fx:
+            if entry.group == DOLLAR_GROUP:
+                return False
+            fx_entries[entry.group] += 1
+        elif entry.etf:
+            if entry.group != DOLLAR_GROUP:
+                return False
+        else:
+            normal[entry.group] = True
+    return all(count <= 1 for count in fx_entries) and \
+        all(fx_entries[group] for group in range(1, FX_GROUPS) if normal[group])
+
+
+def list_fault(entries):
+    """Why a pass over the list makes no check: "ORDER", "FX_LIST" or None.
+
+    A list that breaks both rules is given as ORDER here; which of the two the scrubber counts for it is left open,
+    so tests keep the two apart.
+    """
+    if not in_order(entries):
+        return "ORDER"
+    if not groups_bound(entries):
+        return "FX_LIST"
+    return None
+
+
 def recompute(entries, cash, legs) -> dict:
     """Row fields of a basket from its scrubber list and the legs' prices and counted-fresh flags.
 
-    Works from the basket-major list alone, so it checks the leg-major walks independently.
+    Works from the basket-major list alone, so it checks the leg-major walks independently. The dollar group's
+    values are nav_bid and nav_ask.
     """
-    nav_bid = nav_ask = cash
-    coverage = bad_critical = 0
-    etf = {"etf_scaled_bid": 0, "etf_scaled_ask": 0, "etf_raw_bid": 0, "etf_raw_ask": 0}
-    for entry in entries:
-        leg = legs[entry.key]
-        fresh = leg.fresh
-        bid, ask = leg.effective_bid, leg.effective_ask
-        if entry.etf:
-            etf = {
-                "etf_scaled_bid": wrap_signed(entry.weight * bid, SCALED_BITS),
-                "etf_scaled_ask": wrap_signed(entry.weight * ask, SCALED_BITS),
-                "etf_raw_bid": bid,
-                "etf_raw_ask": ask,
-            }
-            bad_critical += 0 if fresh else 1
-            continue
-        if entry.weight >= 0:
-            nav_bid += entry.weight * bid
-            nav_ask += entry.weight * ask
-        else:
-            nav_bid += entry.weight * ask
-            nav_ask += entry.weight * bid
-        if fresh:
-            coverage += abs(entry.weight)
-        elif entry.critical:
-            bad_critical += 1
-    result = {"nav_bid": nav_bid & ACC_MASK, "nav_ask": nav_ask & ACC_MASK, "coverage": coverage,
-              "bad_critical": bad_critical}
-    result.update(etf)
-    return result
+    fields = recompute_with_groups(entries, cash, legs)
+    del fields["groups"]
+    return fields
+
+
+def recompute_with_groups(entries, cash, legs) -> dict:
+    """recompute() with "groups": every group's values (modulo 2^80) and rates, as the check command carries them."""
+    return recompute_groups(((legs[entry.key], entry) for entry in entries), cash)
 
 
 class ScrubTables:
@@ -108,12 +129,19 @@ class ScrubTables:
     def expected(self, weight_set, number, legs):
         return recompute(self.entries(weight_set, number), self.cash(weight_set, number), legs)
 
+    def expected_groups(self, weight_set, number, legs):
+        return recompute_with_groups(self.entries(weight_set, number), self.cash(weight_set, number), legs)["groups"]
+
     def ordered(self, weight_set, number):
         return in_order(self.entries(weight_set, number))
+
+    def fault(self, weight_set, number):
+        return list_fault(self.entries(weight_set, number))
 
 
 def sorted_entries(pairs):
     """Scrubber entries of one basket in the order the scrubber needs, from (slice, leg, list entry)."""
-    chosen = [ScrubEntry(slice_index, leg, entry.weight, entry.critical, entry.etf)
+    chosen = [ScrubEntry(slice_index, leg, entry.weight, entry.critical, entry.etf, getattr(entry, "group", 0),
+                         getattr(entry, "fx", False))
               for slice_index, leg, entry in pairs]
     return sorted(chosen, key=lambda entry: entry.key)

@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles
 from formats import (ACC_MASK, FX_GROUPS, ID_VALUE, SCRUB_BASKET_LAYOUT, SCRUB_ENTRY_LAYOUT, VIEW_ASK, VIEW_BID,
                      VIEW_ETF, VIEW_SLOTS, basket_address, decode_group_views, decode_row_views, list_entry_word,
                      list_row_word, scrub_basket_word, scrub_entry_word)
+from model.fx import list_row_refused, scrub_entry_refused
 from trig import pack, signed
 
 REGISTERS = {
@@ -171,9 +172,13 @@ class Host:
             fields[name] = signed(value, width) if is_signed else value
         return fields
 
-    async def write_list_row(self, slice_index, weight_set, row, first, second=None):
+    async def write_list_row(self, slice_index, weight_set, row, first, second=None, expect_error=None):
+        """Writes a list row; by default ERROR is expected exactly when the refusal rule refuses the word."""
         word = list_row_word(first, second)
-        await self.table(LIST1 if weight_set else LIST0, OP_WRITE, row, slice_index, word)
+        refused = list_row_refused(word) if expect_error is None else expect_error
+        status, _ = await self.table(LIST1 if weight_set else LIST0, OP_WRITE, row, slice_index, word,
+                                     expect_error=refused)
+        return status
 
     async def write_basket_config(self, basket, config):
         word = pack({"enable": int(config.enable), "buy_threshold": config.buy_threshold,
@@ -185,9 +190,12 @@ class Host:
         word = pack({"cash": cash, "bad_critical": bad_critical, "rebuilding": int(rebuilding)}, BASKET_INIT_WORD)
         await self.table(BASKET_INIT, OP_WRITE, basket, word=word)
 
-    async def write_scrub_entry(self, weight_set, index, slice_index, leg, entry):
+    async def write_scrub_entry(self, weight_set, index, slice_index, leg, entry, expect_error=None):
         word = scrub_entry_word(entry, slice_index, leg)
-        await self.table(SCRUB_LIST1 if weight_set else SCRUB_LIST0, OP_WRITE, index, word=word)
+        refused = scrub_entry_refused(word) if expect_error is None else expect_error
+        status, _ = await self.table(SCRUB_LIST1 if weight_set else SCRUB_LIST0, OP_WRITE, index, word=word,
+                                     expect_error=refused)
+        return status
 
     async def write_scrub_basket(self, weight_set, basket, cash, first, count):
         word = scrub_basket_word(cash, first, count)

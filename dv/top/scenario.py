@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 import formats
 
 from model import BasketConfig, Basket, Entry, Leg, LegConfig, Record, ScrubTables, Tables, slice_hash
+from model.state import DOLLAR_GROUP, FX_GROUPS, fx_entry
 from model import sorted_entries
 from model import QUOTE, TRADE, HALT, RESUME, SNAPSHOT, HEARTBEAT, FLAG_HALTED
 from model.parser import LaneFilter
@@ -34,15 +35,50 @@ class Instrument:
 
 @dataclass
 class BasketPlan:
+    """A basket of one test.
+
+    Members are (instrument name, weight, critical) in the dollar group, or (name, weight, critical, group) in any
+    group. fx binds each foreign group that the basket uses to its FX leg, {group: instrument name}. members1, cu1,
+    cash1 and fx1 are weight set 1, for the swap (fx1 None keeps fx).
+    """
     number: int
-    members: list                   # (instrument name, weight, critical)
+    members: list
     etf: str
     cu: int
     cash: int = 0
     config: BasketConfig = field(default_factory=BasketConfig)
     cash1: int | None = None
-    members1: list | None = None    # weight set 1, for the swap
+    members1: list | None = None
     cu1: int | None = None
+    fx: dict = field(default_factory=dict)
+    fx1: dict | None = None
+
+    def set_members(self, weight_set):
+        return self.members if weight_set == 0 else self.members1
+
+    def set_fx(self, weight_set):
+        return self.fx if weight_set == 0 or self.fx1 is None else self.fx1
+
+    def set_cu(self, weight_set):
+        return self.cu if weight_set == 0 or self.cu1 is None else self.cu1
+
+    def entries(self, weight_set=0):
+        """(instrument name, list entry) of every entry of the set: members, the ETF entry and the FX entries."""
+        members = self.set_members(weight_set)
+        if members is None:
+            return []
+        pairs = []
+        for member in members:
+            name, weight, critical = member[:3]
+            group = member[3] if len(member) > 3 else DOLLAR_GROUP
+            pairs.append((name, Entry(self.number, weight, critical, False, group)))
+        if self.etf is not None:
+            pairs.append((self.etf, Entry(self.number, self.set_cu(weight_set), True, True)))
+        for group, name in sorted(self.set_fx(weight_set).items()):
+            pairs.append((name, fx_entry(self.number, group)))
+        names = [name for name, _ in pairs]
+        assert len(set(names)) == len(names), f"basket {self.number} holds a leg twice: {sorted(names)}"
+        return pairs
 
 
 class Universe:
@@ -82,23 +118,23 @@ class Universe:
         return instrument
 
     def basket(self, number, members, etf, cu=1, cash=0, config=None, **kwargs):
+        """Declares a basket; see BasketPlan for members and fx.
+
+        For example u.basket(5, [("A", 10, True), ("SAP", 3, False, 1)], "E", 4, fx={1: "EUR"}) holds A in dollars,
+        SAP in group 1 and the FX leg EUR that sets group 1's rates.
+        """
         plan = BasketPlan(number, list(members), etf, cu, cash, config or BasketConfig(False), **kwargs)
+        for group in list(plan.fx) + list(plan.fx1 or {}):
+            assert DOLLAR_GROUP < group < FX_GROUPS, f"basket {number}: FX entry in group {group}"
         self.baskets[number] = plan
         return plan
 
     def entries(self, weight_set=0):
-        """Membership entries per instrument, ascending basket order."""
+        """Membership entries per instrument (leg-major lists), ascending basket order."""
         lists = {name: [] for name in self.instruments}
         for number in sorted(self.baskets):
-            plan = self.baskets[number]
-            members = plan.members if weight_set == 0 else (plan.members1 or [])
-            if weight_set == 1 and plan.members1 is None:
-                continue
-            for name, weight, critical in members:
-                lists[name].append(Entry(number, weight, critical, False))
-            if plan.etf is not None:
-                cu = plan.cu if weight_set == 0 or plan.cu1 is None else plan.cu1
-                lists[plan.etf].append(Entry(number, cu, True, True))
+            for name, entry in self.baskets[number].entries(weight_set):
+                lists[name].append(entry)
         for name in lists:
             lists[name].sort(key=lambda entry: entry.basket)
         return lists
@@ -192,10 +228,7 @@ class Universe:
                 if members is None:
                     continue
                 cash = plan.cash if weight_set == 0 else plan.cash1
-                pairs = [(self.instruments[name], Entry(number, w, c, False)) for name, w, c in members]
-                if plan.etf is not None:
-                    cu = plan.cu if weight_set == 0 or plan.cu1 is None else plan.cu1
-                    pairs.append((self.instruments[plan.etf], Entry(number, cu, True, True)))
+                pairs = [(self.instruments[name], entry) for name, entry in plan.entries(weight_set)]
                 entries = sorted_entries((item.slice, item.leg, entry) for item, entry in pairs)
                 index = scrub.load(weight_set, number, cash, entries, index)
         return scrub
