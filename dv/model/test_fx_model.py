@@ -333,3 +333,44 @@ def test_universe_lists_hold_fx_entries_sorted():
     scrub = u.scrub_tables()
     keys = [entry.key for entry in scrub.entries(0, 1)]
     assert keys == sorted(keys) and len(keys) == 7
+
+
+# Top-level helpers
+class ModelHost:
+    """Answers basket reads from a model basket's groups, as the block would at a drained point."""
+
+    def __init__(self, model):
+        self.model = model
+
+    async def read_groups(self, number, groups):
+        basket = self.model.tables.baskets[number]
+        views = {}
+        for group in groups:
+            values = basket.group(group)
+            bid_view = values["value_bid"] - 3 & ACC_MASK | 3 << 80
+            ask_view = values["value_ask"] | 0 << 80
+            slots = (values["rate_bid"] & 0xFFFFFFFF) << 128 | (values["rate_ask"] & 0xFFFFFFFF) << 160
+            views[group] = formats.decode_group_views(bid_view, ask_view, slots)
+        return views
+
+
+def test_group_checks_against_the_model():
+    import asyncio
+
+    from groups import check_groups, check_nav_message, fx_baskets, rate
+
+    assert rate("1.08345") == 108_345_000 and rate("0.0067") == 670_000
+    u = fx_universe()
+    model = start(u)
+    price_all(model, u)
+    assert fx_baskets(u) == [1]
+    assert asyncio.run(check_groups(ModelHost(model), model, [1, 2])) == []
+    basket = model.tables.baskets[1]
+    v_bid, v_ask = basket.values()
+    message = formats.decode_nav(formats.encode_nav(1, 1, basket.coverage, v_bid, v_ask))
+    assert check_nav_message(message, model, 1) == []
+    wrong = formats.decode_nav(formats.encode_nav(1, 1, basket.coverage, v_bid + 1, v_ask))
+    assert len(check_nav_message(wrong, model, 1)) == 1
+    unpriced = start(fx_universe())
+    errors = asyncio.run(check_groups(ModelHost(model), unpriced, [1]))
+    assert len(errors) == 2 + 2 * 4 + 1, "the dollar values, values and rates of groups 1 and 3, and V"

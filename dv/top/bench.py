@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly, ReadWrite
 from pyuvm import uvm_test
 
 from env import TopEnv, Watchdog, LaneItem, LaneSequence, cycle_now, PERIOD_PS, backpressure
+from groups import check_groups, check_nav_message, fx_baskets
 from model import InavModel
 from regs import CTRL_TRIGGER_ENABLE, CTRL_PUBLISH_ENABLE, COUNTERS, IRQ_GAP, IRQ_FRAME_KILL, IRQ_TABLE_DONE
 
@@ -244,11 +245,15 @@ class TopTest(uvm_test):
             await ClockCycles(self.dut.clk, 256)
         await host.write("CTRL", ctrl)
         latest = {m.basket: m for m in board.nav_messages[start:]}
+        foreign = set(fx_baskets(self.universe))
         errors = []
         for number in numbers:
             message = latest.get(number)
             if message is None:
                 errors.append(f"no NAV message for basket {number}")
+                continue
+            if number in foreign:
+                errors += check_nav_message(message, self.model, number)
                 continue
             expected = self.model.tables.expected_basket(number)
             flags = 1 if expected["bad_critical"] == 0 else 0
@@ -260,10 +265,25 @@ class TopTest(uvm_test):
         self.say(f"NAV stream checked for {len(numbers)} baskets, {len(errors)} wrong")
         return errors
 
+    async def check_fx_groups(self, numbers=None):
+        """Every group of the baskets with foreign groups or FX entries (of numbers, default all checked ones)
+        against the model's running state. Dollar-only baskets are left to check_baskets."""
+        foreign = fx_baskets(self.universe)
+        chosen = self.baskets_to_check if numbers is None else numbers
+        if chosen is not None:
+            foreign = [number for number in foreign if number in set(chosen)]
+        if not foreign:
+            return []
+        errors = await check_groups(self.env.host, self.model, foreign, self.say)
+        for error in errors[:40]:
+            self.logger.error(error)
+        return errors
+
     async def final_checks(self):
         errors, kinds = await self.check_outputs()
         errors += await self.check_counters(kinds)
         errors += await self.check_baskets(self.baskets_to_check)
+        errors += await self.check_fx_groups()
         errors += await self.check_interrupts()
         if self.nav_check:
             errors += await self.check_nav_stream()

@@ -117,6 +117,11 @@ class Universe:
         self.instruments[name] = instrument
         return instrument
 
+    def fx_leg(self, name, venue=0, channel=0, **kwargs):
+        """An FX leg: an ordinary instrument whose quotes are rates (10^-8 dollar per unit of currency)."""
+        kwargs.setdefault("reference", formats.RATE_ONE)
+        return self.instrument(name, venue, channel, **kwargs)
+
     def basket(self, number, members, etf, cu=1, cash=0, config=None, **kwargs):
         """Declares a basket; see BasketPlan for members and fx.
 
