@@ -263,6 +263,21 @@ module sng_accum_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_take && upd.kind == UPD_BASIS |-> !upd.order.spec && !upd.slot_first);
 
+  // The dollar group reads rate one, and only the last evaluation of a check or row write may fire
+  a_dollar_rates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eval_valid && (eval.group == GROUP_W'(DOLLAR_GROUP)) |-> (eval.values.rate_bid == RATE_ONE) &&
+        (eval.values.rate_ask == RATE_ONE));
+
+  a_refresh_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eval_valid |-> (eval.refresh_only == ((eval.kind == UPD_FIX) && (eval.clear_groups ||
+        (eval.group != GROUP_W'(FX_GROUPS - 1))))));
+
+  a_clear_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eval_valid && eval.clear_groups |-> (eval.kind == UPD_FIX) && (eval.group == GROUP_W'(DOLLAR_GROUP)));
+
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({upd_take, fix_take, bg_take}));
 
