@@ -354,7 +354,8 @@ module sng_resolver_lane
   always_comb begin
     for (int side = 0; side < 2; side++) begin
       armed[side] = row_arm[side].armed;
-      would_fire[side] = holds[side] && s4.gates_open && trigger_enable && armed[side] && s4.tick;
+      would_fire[side] = holds[side] && s4.gates_open && trigger_enable && armed[side] && s4.tick
+                       && !s4.refresh_only;
       fire[side] = would_fire[side] && !blocked;
 
       // Leave a side alone while its change hangs on another slot set. A pending set lies inside the basket's

@@ -1005,3 +1005,347 @@ async def test_rearm_under_open_slots(dut):
 
     bench.check_counts()
     bench.running = False
+
+
+def random_rate(rng):
+    """Rates around today's currencies, and the extremes of the field."""
+    style = rng.randrange(6)
+    if style < 3:
+        return rng.randrange(RATE_ONE // 200, RATE_ONE * 3)
+    if style == 3:
+        return rng.choice((0, 1, -1, (1 << 31) - 1, -(1 << 31)))
+    return rng.randrange(-(1 << 31), 1 << 31)
+
+
+def random_value(rng, bits=55):
+    return rng.choice((0, 1, -1, rng.randrange(-(1 << bits), 1 << bits), rng.randrange(-(1 << 20), 1 << 20)))
+
+
+class Planner:
+    """The tests' own copy of each basket's converted groups, updated as evaluations are sent, to place the ETF
+    prices near the conditions' edges."""
+
+    def __init__(self):
+        self.model = ResolverModel()
+
+    def add(self, ev):
+        groups = self.model.groups(ev["basket"])
+        if ev["clear_groups"]:
+            for group in range(FX_GROUPS):
+                groups[group] = (0, 0)
+        values = ev["values"]
+        bid = to_signed_acc(values["bid_sum"] + values["bid_carry"])
+        ask = to_signed_acc(values["ask_sum"] + values["ask_carry"])
+        rate_bid = to_signed32(values["rate_bid"])
+        rate_ask = to_signed32(values["rate_ask"])
+        groups[ev["group"]] = (convert(bid, rate_bid, rate_ask), convert(ask, rate_ask, rate_bid))
+        return self.model.values(ev["basket"])
+
+
+def to_signed_acc(value):
+    value &= (1 << ACC_BITS) - 1
+    return value - (1 << ACC_BITS) if value >> (ACC_BITS - 1) else value
+
+
+def to_signed32(value):
+    value &= (1 << 32) - 1
+    return value - (1 << 32) if value >> 31 else value
+
+
+def edge_eval(rng, planner, basket, cfg_thresholds, group, bid, ask, rate_bid, rate_ask, offset_range=2, **kwargs):
+    """An evaluation of one group whose ETF prices put both conditions within a few units of their edges, given the
+    groups sent before it."""
+    ev = make_eval(rng, basket, nav_bid=bid, nav_ask=ask, group=group, rate_bid=rate_bid, rate_ask=rate_ask,
+                   **kwargs)
+    value_bid, value_ask = planner.add(ev)
+    buy_threshold, sell_threshold = cfg_thresholds
+    scaled_ask = value_bid // SCALE - buy_threshold + rng.randrange(-offset_range, offset_range + 1)
+    scaled_bid = -((-value_ask) // SCALE) + sell_threshold + rng.randrange(-offset_range, offset_range + 1)
+    scaled_ask = max(-(1 << 63), min((1 << 63) - 1, scaled_ask))
+    scaled_bid = max(-(1 << 63), min((1 << 63) - 1, scaled_bid))
+    ev["etf_scaled_ask"] = to_unsigned(scaled_ask, 64)
+    ev["etf_scaled_bid"] = to_unsigned(scaled_bid, 64)
+    return ev
+
+
+def forward_probe(dut):
+    """Count the cycles in which each lane's cache forwards a write to the next evaluation."""
+    lanes = [dut.u_resolver.g_lane[lane].u_lane.u_cache.forward for lane in range(BANKS)]
+    counts = [0]
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            counts[0] += sum(int(handle.value) for handle in lanes)
+
+    cocotb.start_soon(watch())
+    return counts
+
+
+@cocotb.test()
+async def test_foreign_groups(dut):
+    """Random groups with values and rates of both signs, ETF prices near both edges, refresh-only evaluations and
+    group clears now and then, under backpressure."""
+    bench = await start(dut, 61)
+    rng = bench.rng
+    planner = Planner()
+    baskets = list(range(200, 232))
+    thresholds = {}
+    for basket in baskets:
+        thresholds[basket] = (rng.randrange(-10**6, 10**6), rng.randrange(-10**6, 10**6))
+        bench.configure(basket, buy_threshold=thresholds[basket][0], sell_threshold=thresholds[basket][1],
+                        coverage_threshold=0)
+    await bench.drain("configure")
+    signs = {"bid negative": 0, "ask negative": 0, "rates differ": 0}
+    for index in range(1600):
+        basket = rng.choice(baskets)
+        group = rng.randrange(FX_GROUPS)
+        bid = random_value(rng)
+        ask = random_value(rng)
+        if group == 0:
+            rate_bid = rate_ask = RATE_ONE
+        else:
+            rate_bid = random_rate(rng)
+            rate_ask = random_rate(rng)
+        signs["bid negative"] += bid < 0
+        signs["ask negative"] += ask < 0
+        signs["rates differ"] += rate_bid != rate_ask
+        refresh_only = int(rng.random() < 0.08)
+        clear_groups = int(rng.random() < 0.02)
+        kind = rng.choice((UPD_TICK, UPD_TICK, UPD_TICK, UPD_BASIS, UPD_UNDO, UPD_FIX))
+        bench.send(edge_eval(rng, planner, basket, thresholds[basket], group, bid, ask, rate_bid, rate_ask,
+                             kind=kind, refresh_only=refresh_only, clear_groups=clear_groups,
+                             raw_bid=rng.randrange(1 << 32), raw_ask=rng.randrange(1 << 32),
+                             tag=index & 0xff, epoch=rng.randrange(4)))
+        if index == 800:
+            bench.eval_rate = 0.7
+            bench.tready_rate = 0.4
+    await bench.drain("random foreign groups")
+    log(dut, f"{len(bench.outputs)} triggers from 1600 evaluations, {bench.model.refreshes} refresh-only, {signs}")
+    assert len(bench.outputs) > 200, "too few triggers to exercise the conversion"
+    assert min(signs.values()) > 100
+    bench.check_counts()
+    bench.running = False
+
+
+async def release_output(bench, stalls):
+    """Open the output once the lanes have stalled for a while."""
+    while bench.stall_cycles < stalls:
+        await RisingEdge(bench.dut.clk)
+    bench.tready_rate = 0.3
+
+
+@cocotb.test()
+async def test_cache_forwarding(dut):
+    """Back-to-back evaluations of one basket per lane over changing groups, each decided at the edge set by the
+    group the evaluation before it wrote, first at full rate and then with the queue full."""
+    bench = await start(dut, 67)
+    rng = bench.rng
+    planner = Planner()
+    forwards = forward_probe(dut)
+    baskets = list(range(320, 328))
+    thresholds = {basket: (0, 0) for basket in baskets}
+    for basket in baskets:
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+
+    async def burst(label, count):
+        for index in range(count):
+            for basket in baskets:
+                group = (index + basket) % FX_GROUPS
+                rates = (RATE_ONE, RATE_ONE) if group == 0 else (random_rate(rng), random_rate(rng))
+                bench.send(edge_eval(rng, planner, basket, thresholds[basket], group, random_value(rng, rng.choice((40, 55, 70))),
+                                     random_value(rng, rng.choice((40, 55, 70))), *rates, offset_range=1, tag=index & 0xff))
+        accepted = bench.cycle
+        await bench.drain(label)
+        log(dut, f"{label}: {len(bench.outputs)} triggers so far, {forwards[0]} forwarded writes, "
+                 f"{bench.stall_cycles} stall cycles, {bench.cycle - accepted} cycles")
+
+    await burst("full rate", 200)
+    full_rate_forwards = forwards[0]
+    assert full_rate_forwards >= 8 * 150, f"only {full_rate_forwards} forwarded writes at full rate"
+    assert bench.stall_cycles == 0, "a lane stalled at full rate"
+
+    # Hold the output until the queues fill and the lanes stall, then let it go now and then
+    bench.tready_rate = 0.0
+    cocotb.start_soon(release_output(bench, 300))
+    await burst("queue full", 600)
+    assert bench.stall_cycles > 300, "the trigger queue never held the lanes"
+    assert forwards[0] > full_rate_forwards + 8 * 150, "no forwarding while the lanes stalled"
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_clear_groups(dut):
+    """A host row write clears every other group, so conditions that held through foreign groups no longer do,
+    and a clear in the middle of back-to-back traffic takes effect for the evaluation after it."""
+    bench = await start(dut, 71)
+    rng = bench.rng
+    baskets = list(range(400, 416))
+    for basket in baskets:
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+    limit = 10**12
+
+    # Foreign groups carry the basket over both edges, then the row write leaves the dollar group alone
+    for basket in baskets:
+        for group in range(1, FX_GROUPS):
+            bench.send(make_eval(rng, basket, group=group, nav_bid=limit, nav_ask=-limit, rate_bid=RATE_ONE,
+                                 rate_ask=RATE_ONE, refresh_only=1))
+    await bench.drain("foreign groups")
+    tag = 0x10
+    for basket in baskets[:8]:
+        bench.send(make_eval(rng, basket, group=0, nav_bid=0, nav_ask=0, refresh_only=1, clear_groups=1,
+                             kind=UPD_FIX))
+    for basket in baskets:
+        bench.send(make_eval(rng, basket, group=0, nav_bid=-1, nav_ask=1, scaled_ask=limit, scaled_bid=-limit,
+                             raw_ask=7, raw_bid=8, tag=tag))
+    await bench.drain("row writes, then dollar ticks")
+    for basket in baskets:
+        sides = [message["side"] for message in triggers_of(bench, basket)]
+        expected = [] if basket in baskets[:8] else [0, 1]
+        assert sides == expected, f"basket {basket}: triggers {sides}, expected {expected}"
+
+    # A clear back to back with ticks of the same basket, the foreign group first rebuilt
+    for basket in baskets[:8]:
+        bench.send(make_eval(rng, basket, group=5, nav_bid=limit * 2, nav_ask=0, rate_bid=RATE_ONE // 2,
+                             rate_ask=3 * RATE_ONE, refresh_only=1))
+        bench.send(make_eval(rng, basket, group=0, nav_bid=0, nav_ask=0, refresh_only=1, clear_groups=1,
+                             kind=UPD_FIX))
+        bench.send(make_eval(rng, basket, group=0, nav_bid=0, nav_ask=0, scaled_ask=limit // 2, tag=0x20))
+        bench.send(make_eval(rng, basket, group=5, nav_bid=limit * 2, nav_ask=0, rate_bid=RATE_ONE // 2,
+                             rate_ask=3 * RATE_ONE, scaled_ask=limit - 1, tag=0x21))
+    await bench.drain("clear between ticks")
+    for basket in baskets[:8]:
+        tags = [message["tag"] for message in triggers_of(bench, basket) if message["side"] == 0]
+        assert tags == [0x21], f"basket {basket}: buy triggers {tags}"
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_refresh_only(dut):
+    """Refresh-only evaluations update the cache and neither fire, change the arm state nor count as blocked,
+    including the eight evaluations of a pass check."""
+    bench = await start(dut, 73)
+    rng = bench.rng
+    baskets = list(range(500, 508))
+    for basket in baskets:
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+
+    # A holding condition neither fires nor disarms
+    basket = 500
+    bench.send(buy_eval(rng, basket, refresh_only=1, tag=0x30))
+    bench.send(buy_eval(rng, basket, tag=0x31))
+    await bench.drain("refresh, then tick")
+    assert [m["tag"] for m in triggers_of(bench, basket)] == [0x31], "refresh-only evaluation changed the arm"
+
+    # A false condition does not re-arm a fired side
+    basket = 501
+    bench.send(buy_eval(rng, basket, tag=0x32))
+    bench.send(buy_eval(rng, basket, fire=False, refresh_only=1))
+    bench.send(buy_eval(rng, basket, tag=0x33))
+    await bench.drain("fire, refresh, tick")
+    assert [m["tag"] for m in triggers_of(bench, basket)] == [0x32], "refresh-only evaluation re-armed"
+
+    # Blocked conditions are not counted
+    basket = 502
+    blocked = bench.model.blocked
+    bench.inhibit = 1
+    await bench.drain("inhibit on")
+    bench.send(buy_eval(rng, basket, refresh_only=1))
+    await bench.drain("refresh under the inhibit")
+    bench.inhibit = 0
+    await bench.drain("inhibit off")
+    assert bench.model.blocked == blocked and bench.counts["blocked"] == blocked, "refresh-only counted as blocked"
+
+    # A pass check: groups 0 to 7 back to back, all but the last refresh-only, then a tick of one group
+    for basket in baskets[3:]:
+        for group in range(FX_GROUPS):
+            rates = (RATE_ONE, RATE_ONE) if group == 0 else (random_rate(rng), random_rate(rng))
+            bench.send(make_eval(rng, basket, group=group, nav_bid=random_value(rng, 40),
+                                 nav_ask=random_value(rng, 40), rate_bid=rates[0], rate_ask=rates[1],
+                                 refresh_only=int(group < FX_GROUPS - 1), kind=UPD_FIX))
+        bench.send(make_eval(rng, basket, group=3, nav_bid=random_value(rng, 40), nav_ask=random_value(rng, 40),
+                             rate_bid=random_rate(rng), rate_ask=random_rate(rng), scaled_ask=-(1 << 62),
+                             scaled_bid=1 << 62, tag=0x40))
+    await bench.drain("pass checks")
+    for basket in baskets[3:]:
+        assert len(triggers_of(bench, basket)) == 2, f"basket {basket}: {triggers_of(bench, basket)}"
+    log(dut, f"{bench.model.refreshes} refresh-only evaluations")
+    bench.check_counts()
+    bench.running = False
+
+
+def inverse(value, modulus):
+    return pow(value, -1, modulus)
+
+
+@cocotb.test()
+async def test_exact_large_values(dut):
+    """Groups near 2^75 that cancel to a margin of -1, 0 or +1 unit of 10^-12 dollar on both sides, through the
+    sign rule of each group, and the extremes of the value, rate, ETF and threshold fields."""
+    bench = await start(dut, 79)
+    rng = bench.rng
+    cases = []
+    basket = 600
+    for delta in (-1, 0, 1) * 8:
+        buy_threshold = rng.randrange(-(1 << 62), 1 << 62)
+        sell_threshold = rng.randrange(-(1 << 62), 1 << 62)
+        bench.configure(basket, buy_threshold=buy_threshold, sell_threshold=sell_threshold, coverage_threshold=0)
+        cases.append((basket, delta, buy_threshold, sell_threshold))
+        basket += 1
+    await bench.drain("configure")
+
+    for basket, delta, buy_threshold, sell_threshold in cases:
+        rate = rng.choice(((1 << 31) - 1, 2147483629, 1_999_999_999, 123_456_789))
+        large = rng.randrange(1 << 74, 1 << 75)
+        scaled_ask = rng.randrange(-(1 << 62), 1 << 62)
+        scaled_bid = rng.randrange(-(1 << 62), 1 << 62)
+        buy_limit = (scaled_ask + buy_threshold) * SCALE
+        sell_limit = (scaled_bid - sell_threshold) * SCALE
+
+        # Groups 1 and 2 cancel to m x rate, where m x rate is delta modulo 10^8, and the dollar group fills in
+        bid_rest = delta * inverse(rate, SCALE) % SCALE
+        ask_rest = -delta * inverse(rate, SCALE) % SCALE
+        bench.send(make_eval(rng, basket, group=1, nav_bid=large, nav_ask=-large, rate_bid=rate,
+                             rate_ask=random_rate(rng), refresh_only=1))
+        bench.send(make_eval(rng, basket, group=2, nav_bid=-large + bid_rest, nav_ask=large + ask_rest,
+                             rate_bid=random_rate(rng), rate_ask=rate, refresh_only=1))
+        dollar_bid = (buy_limit + delta - bid_rest * rate) // SCALE
+        dollar_ask = (sell_limit - delta - ask_rest * rate) // SCALE
+        assert dollar_bid * SCALE + bid_rest * rate == buy_limit + delta
+        assert dollar_ask * SCALE + ask_rest * rate == sell_limit - delta
+        bench.send(make_eval(rng, basket, group=0, nav_bid=dollar_bid, nav_ask=dollar_ask, scaled_ask=scaled_ask,
+                             scaled_bid=scaled_bid, raw_ask=1, raw_bid=2, tag=0x50))
+    await bench.drain("cancelling groups")
+    for basket, delta, _, _ in cases:
+        sides = [message["side"] for message in triggers_of(bench, basket)]
+        expected = [0, 1] if delta >= 0 else []
+        assert sides == expected, f"basket {basket}, margin {delta}: triggers {sides}, expected {expected}"
+
+    # Field extremes: the largest product, and values on the wrap of the carry-save pair
+    extremes = []
+    basket = 700
+    for bid, rate_bid, rate_ask in ((-(1 << 79), -(1 << 31), 5), ((1 << 79) - 1, (1 << 31) - 1, -3),
+                                     (-(1 << 79), 7, (1 << 31) - 1), ((1 << 79) - 1, -(1 << 31), 0)):
+        for group in (1, 7):
+            bench.configure(basket, buy_threshold=rng.choice((-(1 << 63), (1 << 63) - 1, 0)),
+                            sell_threshold=rng.choice((-(1 << 63), (1 << 63) - 1, 0)), coverage_threshold=0)
+            extremes.append((basket, group, bid, rate_bid, rate_ask))
+            basket += 1
+    await bench.drain("configure extremes")
+    for basket, group, bid, rate_bid, rate_ask in extremes:
+        for other in range(1, FX_GROUPS):
+            if other != group:
+                bench.send(make_eval(rng, basket, group=other, nav_bid=bid, nav_ask=bid, rate_bid=rate_bid,
+                                     rate_ask=rate_ask, refresh_only=1))
+        bench.send(make_eval(rng, basket, group=group, nav_bid=bid, nav_ask=bid, rate_bid=rate_bid,
+                             rate_ask=rate_ask, scaled_ask=rng.choice((-(1 << 63), (1 << 63) - 1)),
+                             scaled_bid=rng.choice((-(1 << 63), (1 << 63) - 1)), tag=0x60))
+    await bench.drain("field extremes")
+    log(dut, f"{len(bench.outputs)} triggers from the exactness cases")
+    bench.check_counts()
+    bench.running = False
