@@ -167,16 +167,17 @@ address pin from an unknown value.
 Memory protection and the basis of futures legs widen the stored words, and each still fits the tiles that its memory
 used before. A list row (two code words, 102 bits) and a leg configuration row (the configuration's code word and the
 basis's, 150 bits) each take one column of ``fakeram7_256x256``, a leg state word (175 bits) and a symbol table bucket
-(two places, 170 bits) each take three columns of ``fakeregfile_64x64``, a scrubber list entry (55 bits) one
-``fakeram_256x64`` column and a basket word (101 bits) one ``fakeram7_256x256`` column. No memory needs more tiles
+(two places, 170 bits) each take three columns of ``fakeregfile_64x64``, a scrubber list entry (59 bits) one
+``fakeram_256x64`` column and a basket word (102 bits) one ``fakeram7_256x256`` column. No memory needs more tiles
 (see the macro counts under Results).
 
-Each membership list of the scrubber (32,768 entries of 64 bits) is a ``sng_ram_1rw_tree`` of 128
-``fakeram_256x64`` tiles in 16 groups of 8. A request is registered once, then copied into a register next to the
-group it addresses, and each group's read word is registered before the 16 are merged into the output register, so
-a word arrives 5 cycles after its request. Each group's copy loads only for its own requests, so synthesis keeps
-the 16 copies apart. With the address and data driven to all 128 tiles in one cycle, the layout had missed setup by
-11,169.8 ps.
+Each membership list of the scrubber (40,960 entries of 64 bits) is a ``sng_ram_1rw_tree`` of 160
+``fakeram_256x64`` tiles in 20 groups of 8, so the two lists take 320 tiles and the basket words 8. A request is
+registered once, then copied into a register next to the group it addresses, and each group's read word is
+registered before the 20 are merged into the output register, so a word arrives 5 cycles after its request. Each
+group's copy loads only for its own requests, so synthesis keeps the 20 copies apart. The init sweep writes one
+address of every group at once and takes 2,048 cycles. With the address and data driven to all 128 tiles of the
+earlier 32,768-entry list in one cycle, the layout had missed setup by 11,169.8 ps.
 
 Gate level
 ----------
