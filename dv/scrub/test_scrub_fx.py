@@ -71,8 +71,9 @@ def make_fx_world(bench):
     for number, (groups, options) in plans.items():
         world.sets[0][number] = fx_basket(bench, groups, **options)
 
-    # Leave the FX leg of basket 2's group 5 without a price
+    # Leave the FX leg of basket 2's group 5 without a price, its entry's critical flag clear
     world.legs[fx_of(world.sets[0][2], 5).key] = copy.copy(NO_PRICE)
+    fx_of(world.sets[0][2], 5).critical = False
 
     # Give basket 3's group 6 an FX entry and nothing else
     world.sets[0][3].entries = [entry for entry in world.sets[0][3].entries
