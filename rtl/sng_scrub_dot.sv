@@ -451,7 +451,8 @@ module sng_scrub_dot
   side_t                                                 side_next;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  term_valid;
-  logic  [FX_GROUPS-1:0]                                 nav_take_q;
+  logic  [FX_GROUPS-1:0]                                 bid_take_q;
+  logic  [FX_GROUPS-1:0]                                 ask_take_q;
   logic  [FX_GROUPS-1:0]                                 fx_take_q;
   logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 bid_low_q;
   logic  [FX_GROUPS-1:0][ACC_HALF_W-1:0]                 bid_high_q;
@@ -469,16 +470,20 @@ module sng_scrub_dot
   assign side_next  = side_q[MUL_STAGES-2];
   assign cash_ext   = ACC_W'(cash);
 
-  // Decode the term's group a cycle ahead, to keep the decode off the adders' paths
+  // Decode the term's group a cycle ahead, once for each side, to keep the decode and its load off the adders'
+  // paths
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nav_take_q <= '0;
+      bid_take_q <= '0;
+      ask_take_q <= '0;
       fx_take_q  <= '0;
     end else begin
-      nav_take_q <= '0;
+      bid_take_q <= '0;
+      ask_take_q <= '0;
       fx_take_q  <= '0;
       if (side_valid_q[MUL_STAGES-2]) begin
-        nav_take_q[side_next.group] <= side_next.kind == ENTRY_NORMAL;
+        bid_take_q[side_next.group] <= side_next.kind == ENTRY_NORMAL;
+        ask_take_q[side_next.group] <= side_next.kind == ENTRY_NORMAL;
         fx_take_q[side_next.group]  <= side_next.kind == ENTRY_FX;
       end
     end
@@ -501,8 +506,8 @@ module sng_scrub_dot
     logic [  ACC_HALF_W:0] ask_low_sum;
     logic [     ACC_W-1:0] start_value;
 
-    assign bid_addend  = nav_take_q[group] ? ACC_W'(bid_product) : '0;
-    assign ask_addend  = nav_take_q[group] ? ACC_W'(ask_product) : '0;
+    assign bid_addend  = bid_take_q[group] ? ACC_W'(bid_product) : '0;
+    assign ask_addend  = ask_take_q[group] ? ACC_W'(ask_product) : '0;
     assign bid_low_sum = {1'b0, bid_low_q[group]} + {1'b0, bid_addend[ACC_HALF_W-1:0]};
     assign ask_low_sum = {1'b0, ask_low_q[group]} + {1'b0, ask_addend[ACC_HALF_W-1:0]};
 
