@@ -7,9 +7,9 @@ from cocotb.triggers import ClockCycles
 
 from scrub_model import (BASKETS, ETF, EV_CORRECT, EV_FX_LIST, EV_ORDER, EV_PASS, EV_RETRY, EV_SWAP, FIX_ABORT,
                          FIX_CHECK, FIX_OPEN, GROUPS, HOST_READ, HOST_WRITE, LEGS_PER_SLICE, RATE_ONE, SCRUB_ENTRIES,
-                         SLICES, TBL_SCRUB_LIST0, Basket, Entry, Leg, group_field, list_fault)
-from test_scrub import (MAX_PRICE, POPULATED, ROUND_LIMIT, WATCHDOG, in_list_order, log, random_price, random_weight,
-                        setup)
+                         SLICES, TBL_SCRUB_BASKET, TBL_SCRUB_LIST0, Basket, Entry, Leg, group_field, list_fault)
+from test_scrub import (MAX_PRICE, POPULATED, ROUND_LIMIT, WATCHDOG, basket_word, in_list_order, log, random_price,
+                        random_weight, setup)
 
 # Rates of a few currencies in units of 10^-8 dollar
 RATES = [108_345_000, 126_910_000, 645_000, 73_120_000, 112_800_000, 65_470_000, 5_880_000]
@@ -126,8 +126,18 @@ async def test_fx_group_values(dut):
     groups, rates from priced FX legs and 0 from an FX leg without a price, and corrupted ones are corrected."""
     bench = await setup(dut, 41)
     make_fx_world(bench)
-    await bench.bring_up()
     world = bench.world
+
+    # Place the lists above the first 32,768 entries, and read a basket word back
+    for weight_set in (0, 1):
+        place = 33_000 + 6_000 * weight_set
+        for number, basket in sorted(world.sets[weight_set].items()):
+            await bench.load_list(weight_set, number, basket, place)
+            place += len(basket.entries)
+    rsp = await bench.host(HOST_READ, TBL_SCRUB_BASKET, (1 << 10) | 7)
+    assert (rsp["error"], rsp["ecc_error"], rsp["rdata"]) == (0, 0, basket_word(world.sets[1][7])), f"word {rsp}"
+    log(dut, f"lists written from entries 33,000 and 39,000, set 1 ends at entry {place - 1}")
+    await bench.bring_up(lists=False)
     rows = bench.env.rows
     rows[1].fields["nav_bid3"] += 77
     rows[2].fields["rate_ask5"] ^= 4
