@@ -35,11 +35,11 @@ def split(rng, value):
 
 def make_eval(rng, basket, nav_bid=0, nav_ask=0, scaled_bid=0, scaled_ask=0, raw_bid=0, raw_ask=0, coverage=1000,
               bad_critical=0, mask=0, pending=0, rebuilding=0, kind=UPD_TICK, spec=0, slot=0, epoch=0, tag=0,
-              group=0, rate_bid=None, rate_ask=None, refresh_only=0, clear_groups=0):
-    """An evaluation of one group with each value split into a random carry-save pair. The dollar group comes with
-    unit rates."""
-    bid_sum, bid_carry = split(rng, nav_bid)
-    ask_sum, ask_carry = split(rng, nav_ask)
+              group=0, rate_bid=None, rate_ask=None, refresh_only=0, clear_groups=0, bid_pair=None, ask_pair=None):
+    """An evaluation of one group with each value split into a random carry-save pair, or given as a (sum, carry)
+    pair of 80-bit words. The dollar group comes with unit rates."""
+    bid_sum, bid_carry = split(rng, nav_bid) if bid_pair is None else bid_pair
+    ask_sum, ask_carry = split(rng, nav_ask) if ask_pair is None else ask_pair
     rate_bid = RATE_ONE if rate_bid is None else rate_bid
     rate_ask = RATE_ONE if rate_ask is None else rate_ask
     assert group != 0 or (rate_bid, rate_ask) == (RATE_ONE, RATE_ONE), "dollar group with other rates"
@@ -1347,5 +1347,35 @@ async def test_exact_large_values(dut):
                              scaled_bid=rng.choice((-(1 << 63), (1 << 63) - 1)), tag=0x60))
     await bench.drain("field extremes")
     log(dut, f"{len(bench.outputs)} triggers from the exactness cases")
+    bench.check_counts()
+    bench.running = False
+
+
+@cocotb.test()
+async def test_pair_patterns(dut):
+    """Carry-save pairs whose words read as signed numbers would give another value or sign than their sum modulo
+    2^80, each decided at the edge of both conditions."""
+    bench = await start(dut, 83)
+    rng = bench.rng
+    planner = Planner()
+    half = 1 << (ACC_BITS - 1)
+    full = 1 << ACC_BITS
+    pairs = [(half, half), (half, half + 5), (half + 5, half), (full - 1, 1), (full - 1, full - 1), (half - 1, 1),
+             (half, half - 1), (half - 1, half - 1), (0, half), (half, 0), (full - 5, 3), (3, full - 5)]
+    baskets = list(range(800, 816))
+    for basket in baskets:
+        bench.configure(basket, coverage_threshold=0)
+    await bench.drain("configure")
+    for round_index in range(6):
+        for basket in baskets:
+            bid_pair = rng.choice(pairs)
+            ask_pair = rng.choice(pairs)
+            group = rng.randrange(1, FX_GROUPS)
+            rates = rng.choice(((RATE_ONE, 3 * RATE_ONE), (3 * RATE_ONE, RATE_ONE),
+                                (random_rate(rng), random_rate(rng))))
+            bench.send(edge_eval(rng, planner, basket, (0, 0), group, 0, 0, *rates, offset_range=1,
+                                 bid_pair=bid_pair, ask_pair=ask_pair, tag=round_index))
+    await bench.drain("pair patterns")
+    log(dut, f"{len(bench.outputs)} triggers from the pair patterns")
     bench.check_counts()
     bench.running = False
