@@ -18,8 +18,8 @@ module sng_resolver_cache
     input  logic [CONV_W-1:0]                     bid,
     input  logic [CONV_W-1:0]                     ask,
     input  logic                                  write,
-    output logic [FX_GROUPS-1:0][CONV_W-1:0]      merged_bid,
-    output logic [FX_GROUPS-1:0][CONV_W-1:0]      merged_ask
+    output logic [FX_GROUPS-1:0][CONV_W-1:0]      others_bid,
+    output logic [FX_GROUPS-1:0][CONV_W-1:0]      others_ask
 );
 
   typedef logic [FX_GROUPS-1:0][1:0][CONV_W-1:0] cache_row_t;
@@ -82,8 +82,10 @@ module sng_resolver_cache
     end
   end
 
-  // Merge the forwarded change, then this evaluation's own
+  // Merge the forwarded change, then this evaluation's own. The margins read the other groups apart from the
+  // new product, which comes late and reaches them as rows of its own.
   cache_row_t current;
+  cache_row_t others;
 
   always_comb begin
     for (int index = 0; index < FX_GROUPS; index++) begin
@@ -94,15 +96,18 @@ module sng_resolver_cache
         current[index] = '0;
       end
 
-      merged[index] = current[index];
-      if (group == GROUP_W'(index)) begin
-        merged[index] = {ask, bid};
-      end else if (clear_groups) begin
-        merged[index] = '0;
+      others[index] = current[index];
+      if ((group == GROUP_W'(index)) || clear_groups) begin
+        others[index] = '0;
       end
 
-      merged_bid[index] = merged[index][0];
-      merged_ask[index] = merged[index][1];
+      merged[index] = others[index];
+      if (group == GROUP_W'(index)) begin
+        merged[index] = {ask, bid};
+      end
+
+      others_bid[index] = others[index][0];
+      others_ask[index] = others[index][1];
     end
   end
 

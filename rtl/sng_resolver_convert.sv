@@ -2,17 +2,21 @@
 
 module sng_resolver_convert
   import sng_pkg::*;
+  import sng_resolver_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     advance,
-    input  logic        [ ACC_W-1:0] value_sum,
-    input  logic        [ ACC_W-1:0] value_carry,
-    input  logic signed [PRICE_W-1:0] rate_positive,
-    input  logic signed [PRICE_W-1:0] rate_negative,
-    output logic signed [ CONV_W-1:0] product
+    input  logic                                     clk,
+    input  logic                                     advance,
+    input  logic        [ ACC_W-1:0]                 value_sum,
+    input  logic        [ ACC_W-1:0]                 value_carry,
+    input  logic signed [PRICE_W-1:0]                rate_positive,
+    input  logic signed [PRICE_W-1:0]                rate_negative,
+    output logic        [PRODUCT_ROWS-1:0][MARGIN_W-1:0] product_rows,
+    output logic        [ CONV_W-1:0]                product
 );
 
   localparam int unsigned DIGITS = PRICE_W / 2;
+  localparam int unsigned LOW_W = PRODUCT_LOW_W;
+  localparam int unsigned HIGH_W = MARGIN_W - LOW_W;
 
   // Resolve the carry-save pair modulo 2^80 before anything reads its sign
   logic [ACC_W-1:0] value;
@@ -35,21 +39,21 @@ module sng_resolver_convert
 
   assign rate = value[ACC_W-1] ? rate_negative : rate_positive;
 
-  // Booth digits of the rate, radix 4
+  // Booth digits of the rate, radix 4, over the margin width so that the rows stay exact modulo 2^MARGIN_W
   logic [PRICE_W:0] rate_bits;
 
   assign rate_bits = {rate, 1'b0};
 
-  logic [  CONV_W-1:0] value_wide;
-  logic [DIGITS:0][CONV_W-1:0] partial;
+  logic [MARGIN_W-1:0]              value_wide;
+  logic [  DIGITS:0][MARGIN_W-1:0] partial;
 
-  assign value_wide = CONV_W'(signed'(value));
+  assign value_wide = MARGIN_W'(signed'(value));
 
   for (genvar digit = 0; digit < DIGITS; digit++) begin : g_digit
-    logic             one;
-    logic             two;
-    logic             negative;
-    logic [CONV_W-1:0] magnitude;
+    logic                one;
+    logic                two;
+    logic                negative;
+    logic [MARGIN_W-1:0] magnitude;
 
     assign one      = rate_bits[2*digit+1] ^ rate_bits[2*digit];
     assign two      = (rate_bits[2*digit+2] & ~rate_bits[2*digit+1] & ~rate_bits[2*digit])
@@ -61,9 +65,9 @@ module sng_resolver_convert
       if (one) begin
         magnitude = value_wide;
       end else if (two) begin
-        magnitude = {value_wide[CONV_W-2:0], 1'b0};
+        magnitude = {value_wide[MARGIN_W-2:0], 1'b0};
       end
-      partial[digit] = (magnitude ^ {CONV_W{negative}}) << (2 * digit);
+      partial[digit] = (magnitude ^ {MARGIN_W{negative}}) << (2 * digit);
     end
   end
 
@@ -75,25 +79,20 @@ module sng_resolver_convert
     end
   end
 
-  logic [CONV_W-1:0] tree_sum;
-  logic [CONV_W-1:0] tree_carry;
+  logic [MARGIN_W-1:0] tree_sum;
+  logic [MARGIN_W-1:0] tree_carry;
 
   sng_csa_tree #(
       .TERMS(DIGITS + 1),
-      .WIDTH(CONV_W)
+      .WIDTH(MARGIN_W)
   ) u_tree (
       .terms(partial),
       .sum  (tree_sum),
       .carry(tree_carry)
   );
 
-  // Stage 2: resolve the product
-  logic [CONV_W-1:0] pair_sum;
-  logic [CONV_W-1:0] pair_carry;
-  logic [CONV_W-1:0] total;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic              total_wrap;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MARGIN_W-1:0] pair_sum;
+  logic [MARGIN_W-1:0] pair_carry;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -102,20 +101,53 @@ module sng_resolver_convert
     end
   end
 
+  // Stage 2: resolve the low half and keep its carry
+  logic [ LOW_W-1:0] low;
+  logic              low_carry;
+  logic [ LOW_W-1:0] low_q;
+  logic              low_carry_q;
+  logic [HIGH_W-1:0] high_sum_q;
+  logic [HIGH_W-1:0] high_carry_q;
+
   sng_prefix_add #(
-      .WIDTH(CONV_W)
-  ) u_total (
-      .a        (pair_sum),
-      .b        (pair_carry),
+      .WIDTH(LOW_W)
+  ) u_low (
+      .a        (pair_sum[LOW_W-1:0]),
+      .b        (pair_carry[LOW_W-1:0]),
       .carry_in (1'b0),
-      .sum      (total),
-      .carry_out(total_wrap)
+      .sum      (low),
+      .carry_out(low_carry)
   );
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      product <= total;
+      low_q        <= low;
+      low_carry_q  <= low_carry;
+      high_sum_q   <= pair_sum[MARGIN_W-1:LOW_W];
+      high_carry_q <= pair_carry[MARGIN_W-1:LOW_W];
     end
   end
+
+  // Stage 3: the margin takes the rows as they are, and the cache the resolved product
+  assign product_rows[0] = {high_sum_q, low_q};
+  assign product_rows[1] = {high_carry_q, LOW_W'(0)};
+  assign product_rows[2] = MARGIN_W'(low_carry_q) << LOW_W;
+
+  logic [CONV_W-LOW_W-1:0] high;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    high_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sng_prefix_add #(
+      .WIDTH(CONV_W - LOW_W)
+  ) u_high (
+      .a        (high_sum_q[CONV_W-LOW_W-1:0]),
+      .b        (high_carry_q[CONV_W-LOW_W-1:0]),
+      .carry_in (low_carry_q),
+      .sum      (high),
+      .carry_out(high_wrap)
+  );
+
+  assign product = {high, low_q};
 
 endmodule

@@ -125,9 +125,11 @@ module sng_resolver_lane
   assign gates_open = cfg_rdata.enable && !s1.rebuilding && (s1.coverage >= cfg_rdata.coverage_threshold)
                     && (s1.bad_critical == '0);
 
-  // Convert the group's values, resolved in stage 2 and ready in stage 3
-  logic [CONV_W-1:0] product_bid;
-  logic [CONV_W-1:0] product_ask;
+  // Convert the group's values, ready in stage 3
+  logic [PRODUCT_ROWS-1:0][MARGIN_W-1:0] rows_bid;
+  logic [PRODUCT_ROWS-1:0][MARGIN_W-1:0] rows_ask;
+  logic [      CONV_W-1:0]               product_bid;
+  logic [      CONV_W-1:0]               product_ask;
 
   sng_resolver_convert u_convert_bid (
       .clk          (clk),
@@ -136,6 +138,7 @@ module sng_resolver_lane
       .value_carry  (s1.values.bid_carry),
       .rate_positive(s1.values.rate_bid),
       .rate_negative(s1.values.rate_ask),
+      .product_rows (rows_bid),
       .product      (product_bid)
   );
 
@@ -146,6 +149,7 @@ module sng_resolver_lane
       .value_carry  (s1.values.ask_carry),
       .rate_positive(s1.values.rate_ask),
       .rate_negative(s1.values.rate_bid),
+      .product_rows (rows_ask),
       .product      (product_ask)
   );
 
@@ -175,8 +179,8 @@ module sng_resolver_lane
   logic   s4_sell_holds;
 
   // Product cache, read for the evaluation that enters stage 3 and written by the one that leaves it
-  logic [FX_GROUPS-1:0][CONV_W-1:0] merged_bid;
-  logic [FX_GROUPS-1:0][CONV_W-1:0] merged_ask;
+  logic [FX_GROUPS-1:0][CONV_W-1:0] others_bid;
+  logic [FX_GROUPS-1:0][CONV_W-1:0] others_ask;
   logic [ROW_W-1:0]                 s3_cache_row;
 
   assign s3_cache_row = basket_row(s3.basket);
@@ -193,34 +197,36 @@ module sng_resolver_lane
       .bid         (product_bid),
       .ask         (product_ask),
       .write       (s3_valid && advance),
-      .merged_bid  (merged_bid),
-      .merged_ask  (merged_ask)
+      .others_bid  (others_bid),
+      .others_ask  (others_ask)
   );
 
-  // Margins over every group of the merged row
+  // Margins over the other groups and the new product
   logic buy_holds;
   logic sell_holds;
 
   sng_resolver_margin #(
       .SELL(1'b0)
   ) u_buy (
-      .clk       (clk),
-      .advance   (advance),
-      .etf_scaled(s1.etf_scaled_ask),
-      .threshold (cfg_rdata.buy_threshold),
-      .groups    (merged_bid),
-      .holds     (buy_holds)
+      .clk         (clk),
+      .advance     (advance),
+      .etf_scaled  (s1.etf_scaled_ask),
+      .threshold   (cfg_rdata.buy_threshold),
+      .groups      (others_bid),
+      .product_rows(rows_bid),
+      .holds       (buy_holds)
   );
 
   sng_resolver_margin #(
       .SELL(1'b1)
   ) u_sell (
-      .clk       (clk),
-      .advance   (advance),
-      .etf_scaled(s1.etf_scaled_bid),
-      .threshold (cfg_rdata.sell_threshold),
-      .groups    (merged_ask),
-      .holds     (sell_holds)
+      .clk         (clk),
+      .advance     (advance),
+      .etf_scaled  (s1.etf_scaled_bid),
+      .threshold   (cfg_rdata.sell_threshold),
+      .groups      (others_ask),
+      .product_rows(rows_ask),
+      .holds       (sell_holds)
   );
 
   always_ff @(posedge clk) begin

@@ -2,6 +2,7 @@
 
 module sng_resolver_margin
   import sng_pkg::*;
+  import sng_resolver_pkg::*;
 #(
     parameter bit SELL = 1'b0
 ) (
@@ -10,12 +11,12 @@ module sng_resolver_margin
     input  logic signed [SCALED_W-1:0]              etf_scaled,
     input  logic signed [THRESH_W-1:0]              threshold,
     input  logic        [FX_GROUPS-1:0][CONV_W-1:0] groups,
+    input  logic        [PRODUCT_ROWS-1:0][MARGIN_W-1:0] product_rows,
     output logic                                    holds
 );
 
   localparam int unsigned LIMIT_W = SCALED_W + 1;
   localparam int unsigned SCALE_W = LIMIT_W + 28;
-  localparam int unsigned MARGIN_W = CONV_W + 4;
   localparam int unsigned DIGITS = 6;
 
   // Signed digits of 10^8 = 2^27 - 2^25 - 2^19 - 2^17 - 2^13 + 2^8
@@ -93,16 +94,21 @@ module sng_resolver_margin
     end
   end
 
-  // Stage 3: add the groups, negated for sell, to the scaled limit. The ones of the negations go in as a
-  // constant row.
-  logic [FX_GROUPS+1:0][MARGIN_W-1:0] margin_terms;
+  // Stage 3: add the other groups and the new product's rows, negated for sell, to the scaled limit. The ones of
+  // the negations go in as a constant row.
+  localparam int unsigned TERMS = FX_GROUPS + PRODUCT_ROWS + 2;
+
+  logic [TERMS-1:0][MARGIN_W-1:0] margin_terms;
 
   always_comb begin
     for (int group = 0; group < FX_GROUPS; group++) begin
       margin_terms[group] = MARGIN_W'(signed'(groups[group])) ^ {MARGIN_W{SELL}};
     end
-    margin_terms[FX_GROUPS]   = MARGIN_W'(signed'(scaled_q));
-    margin_terms[FX_GROUPS+1] = SELL ? MARGIN_W'(FX_GROUPS) : '0;
+    for (int row = 0; row < PRODUCT_ROWS; row++) begin
+      margin_terms[FX_GROUPS+row] = product_rows[row] ^ {MARGIN_W{SELL}};
+    end
+    margin_terms[TERMS-2] = MARGIN_W'(signed'(scaled_q));
+    margin_terms[TERMS-1] = SELL ? MARGIN_W'(FX_GROUPS + PRODUCT_ROWS) : '0;
   end
 
   logic [MARGIN_W-1:0] margin_sum;
@@ -113,7 +119,7 @@ module sng_resolver_margin
   /* verilator lint_on UNUSEDSIGNAL */
 
   sng_csa_tree #(
-      .TERMS(FX_GROUPS + 2),
+      .TERMS(TERMS),
       .WIDTH(MARGIN_W)
   ) u_margin_tree (
       .terms(margin_terms),
