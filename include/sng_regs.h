@@ -3,7 +3,7 @@
 #ifndef SNG_REGS_H
 #define SNG_REGS_H
 
-#define SNG_ID_VALUE 0x534E4703u
+#define SNG_ID_VALUE 0x534E4704u
 
 /* Register offsets */
 #define SNG_ID               0x0000u
@@ -174,9 +174,9 @@
 
 /* Table sizes */
 #define SNG_LEGS_PER_SLICE   2560u
-#define SNG_LIST_ROWS        5120u
+#define SNG_LIST_ROWS        6144u
 #define SNG_BASKETS          1024u
-#define SNG_SCRUB_ENTRIES    32768u
+#define SNG_SCRUB_ENTRIES    40960u
 #define SNG_INDIRECT_ENTRIES 256u
 #define SNG_CHANNELS         64u
 
@@ -231,14 +231,27 @@
 #define SNG_LEG_BASIS_LSB   0
 #define SNG_LEG_BASIS_WIDTH 32
 
-/* Membership list entry (list_entry_t), entry 1 of a row starts at bit 44 */
-#define SNG_LIST_ENTRY_WIDTH     44
-#define SNG_LIST_ETF_BIT         0
-#define SNG_LIST_CRITICAL_BIT    1
-#define SNG_LIST_WEIGHT_LSB      2
+/* Currency groups and rates; group 0 is the dollar group, whose rates read as SNG_RATE_ONE */
+#define SNG_FX_GROUPS            8u
+#define SNG_DOLLAR_GROUP         0u
+#define SNG_RATE_ONE             100000000u
+
+/* Entry kinds of list and scrubber entries; kind 3 is refused */
+#define SNG_ENTRY_NORMAL         0u
+#define SNG_ENTRY_ETF            1u
+#define SNG_ENTRY_FX             2u
+
+/* Membership list entry (list_entry_t), entry 1 of a row starts at bit 48 */
+#define SNG_LIST_ENTRY_WIDTH     48
+#define SNG_LIST_KIND_LSB        0
+#define SNG_LIST_KIND_WIDTH      2
+#define SNG_LIST_CRITICAL_BIT    2
+#define SNG_LIST_WEIGHT_LSB      3
 #define SNG_LIST_WEIGHT_WIDTH    32
-#define SNG_LIST_BASKET_LSB      34
+#define SNG_LIST_BASKET_LSB      35
 #define SNG_LIST_BASKET_WIDTH    10
+#define SNG_LIST_GROUP_LSB       45
+#define SNG_LIST_GROUP_WIDTH     3
 
 /* Basket configuration word (basket_cfg_t) */
 #define SNG_BASKET_COVERAGE_LSB   0
@@ -248,14 +261,16 @@
 #define SNG_BASKET_THRESHOLD_WIDTH 64
 #define SNG_BASKET_ENABLE_BIT     176
 
-/* Basket rows: write word, read views */
+/* Basket rows: write word, read views of the row and one group */
 #define SNG_BASKET_ROW_ADDR(basket, view) \
   ((((unsigned)(view) & 3u) << 10) | ((unsigned)(basket) & 0x3FFu))
+#define SNG_BASKET_GROUP_ADDR(basket, view, group) \
+  ((((unsigned)(group) & 7u) << 12) | SNG_BASKET_ROW_ADDR(basket, view))
 #define SNG_INIT_CASH_LSB          0
 #define SNG_INIT_BAD_CRITICAL_LSB  64
 #define SNG_INIT_REBUILDING_BIT    80
-#define SNG_VIEW_NAV_BID           0u
-#define SNG_VIEW_NAV_ASK           1u
+#define SNG_VIEW_GROUP_BID         0u
+#define SNG_VIEW_GROUP_ASK         1u
 #define SNG_VIEW_ETF_SCALED        2u
 #define SNG_VIEW_ETF_RAW           3u
 #define SNG_VIEW_SUM_LSB           0
@@ -270,21 +285,26 @@
 #define SNG_VIEW_SLOT_COUNT_WIDTH  6
 #define SNG_VIEW_SLOT_MASK_LSB     112
 #define SNG_VIEW_REBUILDING_BIT    121
+#define SNG_VIEW_RATE_BID_LSB      128
+#define SNG_VIEW_RATE_ASK_LSB      160
 
 /* Scrubber tables (scrub_entry_t, scrub_basket_t) */
-#define SNG_SCRUB_ETF_BIT         0
-#define SNG_SCRUB_CRITICAL_BIT    1
-#define SNG_SCRUB_WEIGHT_LSB      2
-#define SNG_SCRUB_LEG_LSB         34
+#define SNG_SCRUB_KIND_LSB        0
+#define SNG_SCRUB_KIND_WIDTH      2
+#define SNG_SCRUB_CRITICAL_BIT    2
+#define SNG_SCRUB_WEIGHT_LSB      3
+#define SNG_SCRUB_LEG_LSB         35
 #define SNG_SCRUB_LEG_WIDTH       12
-#define SNG_SCRUB_SLICE_LSB       46
+#define SNG_SCRUB_SLICE_LSB       47
+#define SNG_SCRUB_GROUP_LSB       49
+#define SNG_SCRUB_GROUP_WIDTH     3
 #define SNG_SCRUB_BASKET_ADDR(basket, set) \
   ((((unsigned)(set) & 1u) << 10) | ((unsigned)(basket) & 0x3FFu))
 #define SNG_SCRUB_COUNT_LSB       0
 #define SNG_SCRUB_COUNT_WIDTH     14
 #define SNG_SCRUB_FIRST_LSB       14
-#define SNG_SCRUB_FIRST_WIDTH     15
-#define SNG_SCRUB_CASH_LSB        29
+#define SNG_SCRUB_FIRST_WIDTH     16
+#define SNG_SCRUB_CASH_LSB        30
 
 /* Indirection and channel words */
 #define SNG_INDIRECT_SLICE_MASK   0x3u
@@ -365,6 +385,7 @@ enum sng_scrub_event {
   SNG_EV_SCRUB_RETRY,
   SNG_EV_SCRUB_SWAP,
   SNG_EV_SCRUB_ORDER,
+  SNG_EV_SCRUB_FX_LIST,
   SNG_EV_SCRUB_COUNT
 };
 
@@ -386,12 +407,14 @@ enum sng_ecc_event {
 #define SNG_SIDE_BUY          0u
 #define SNG_SIDE_SELL         1u
 
-/* NAV message (nav_msg_t), bit positions in the 256-bit word */
+/* NAV message (nav_msg_t), bit positions in the 384-bit word; Vbid and Vask are 128-bit, in 1e-12 dollar */
+#define SNG_NAV_WIDTH         384
+#define SNG_NAV_VALUE_WIDTH   128
 #define SNG_NAV_ASK_LSB       0
-#define SNG_NAV_BID_LSB       80
-#define SNG_NAV_COVERAGE_LSB  176
-#define SNG_NAV_FLAGS_LSB     224
-#define SNG_NAV_BASKET_LSB    240
+#define SNG_NAV_BID_LSB       128
+#define SNG_NAV_COVERAGE_LSB  304
+#define SNG_NAV_FLAGS_LSB     352
+#define SNG_NAV_BASKET_LSB    368
 #define SNG_NAV_FLAG_CRIT_OK     (1u << 0)
 #define SNG_NAV_FLAG_REBUILDING  (1u << 1)
 #define SNG_NAV_FLAG_SPECULATIVE (1u << 2)

@@ -9,7 +9,7 @@ package sng_regs_pkg;
   localparam int unsigned REG_STRB_W = REG_DATA_W / 8;
   localparam int unsigned COUNTER_W = 32;
 
-  localparam logic [REG_DATA_W-1:0] BLOCK_ID = 32'h534E_4703;
+  localparam logic [REG_DATA_W-1:0] BLOCK_ID = 32'h534E_4704;
 
   // Register offsets
   localparam logic [REG_ADDR_W-1:0] REG_ID = 16'h0000;

@@ -20,8 +20,8 @@ TABLE_PORT = {
     "INDIRECT": "tracker", "CHANNEL": "tracker", "LEG_BASIS": "leg",
 }
 TABLE_SIZE = {
-    "LEG_CONFIG": 2560, "LEG_STATE": 2560, "LIST0": 5120, "LIST1": 5120, "BASKET": 1024, "SCRUB_LIST0": 32768,
-    "SCRUB_LIST1": 32768, "SCRUB_BASKET": 2048, "INDIRECT": 256, "CHANNEL": 128, "LEG_BASIS": 2560,
+    "LEG_CONFIG": 2560, "LEG_STATE": 2560, "LIST0": 6144, "LIST1": 6144, "BASKET": 1024, "SCRUB_LIST0": 40960,
+    "SCRUB_LIST1": 40960, "SCRUB_BASKET": 2048, "INDIRECT": 256, "CHANNEL": 128, "LEG_BASIS": 2560,
 }
 WATCHDOG_CYCLES = 20000
 TABLE_TIMEOUT_CYCLES = 8192
@@ -31,10 +31,16 @@ CFG_FIELDS = [("patrol_interval", 16), ("lane_enable", 4), ("vlan_required", 4),
               ("frame_timeout", 16), ("gap_hold", 16), ("hash_seed", 64), ("time_prescale", 16),
               ("trigger_enable", 1), ("swap_start", 1), ("scrub_enable", 1), ("scrub_interval", 16),
               ("publish_enable", 1), ("publish_interval", 16)]
-BG_REQ_FIELDS = [("op", 1), ("row", 7), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
-BG_RSP_FIELDS = [("nav_bid_sum", 80), ("nav_bid_carry", 80), ("nav_ask_sum", 80), ("nav_ask_carry", 80),
-                 ("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
-                 ("coverage", 48), ("bad_critical", 16), ("slot_count", 48), ("slot_mask", 8), ("rebuilding", 1)]
+BG_REQ_FIELDS = [("op", 1), ("row", 7), ("group", 3), ("cash", 64), ("bad_critical", 16), ("rebuilding", 1)]
+BG_RSP_FIELDS = [("etf_scaled_bid", 64), ("etf_scaled_ask", 64), ("etf_raw_bid", 32), ("etf_raw_ask", 32),
+                 ("coverage", 48), ("bad_critical", 16), ("slot_count", 48),
+                 ("bid_sum", 80), ("bid_carry", 80), ("ask_sum", 80), ("ask_carry", 80), ("rate_bid", 32),
+                 ("rate_ask", 32), ("slot_mask", 8), ("rebuilding", 1)]
+GROUPS = 8
+RATE_ONE = 100_000_000
+LIST_ENTRY_W = 48
+SCRUB_ENTRY_W = 52
+ENTRY_NORMAL, ENTRY_ETF, ENTRY_FX = 0, 1, 2
 BG_READ, BG_INIT = 0, 1
 HOST_REQ_FIELDS = [("flip", 18), ("op", 2), ("table_sel", 4), ("addr", 16), ("wdata", 192)]
 FLIP_FIELDS = [("valid", 1), ("two", 1), ("bit0", 8), ("bit1", 8)]
@@ -44,6 +50,34 @@ ECC_UNITS = 13
 ECC_REPORTS = 4
 EU_LOOKUP, EU_LEG, EU_FANOUT, EU_SCRUB = 0, 4, 8, 12
 SCRUB_STATUS_FIELDS = [("basket", 10), ("pass_open", 1), ("swapping", 1)]
+
+
+def entry_bits(kind, group, critical=0, weight=0, target=0, width=LIST_ENTRY_W):
+    """A list entry (target is the basket) or, with the scrubber's width, a scrub entry (target is slice and leg)."""
+    word = (kind & 3) | (critical & 1) << 2 | (weight & 0xFFFFFFFF) << 3
+    if width == LIST_ENTRY_W:
+        return word | (target & 0x3FF) << 35 | (group & 7) << 45
+    return word | (target & 0x3FFF) << 35 | (group & 7) << 49
+
+
+def allowed(table, data):
+    """Clears the kind of every entry that a list or scrub list write carries, so the window takes the word."""
+    if table in ("LIST0", "LIST1"):
+        return data & ~(3 | 3 << LIST_ENTRY_W)
+    if table in ("SCRUB_LIST0", "SCRUB_LIST1"):
+        return data & ~3
+    return data
+
+
+def views_of(row):
+    """The four read views of a background response, as the table window forms them."""
+    return [
+        row["bid_sum"] | row["bid_carry"] << 80,
+        row["ask_sum"] | row["ask_carry"] << 80,
+        row["etf_scaled_bid"] | row["etf_scaled_ask"] << 64 | row["coverage"] << 128 | row["bad_critical"] << 176,
+        (row["etf_raw_bid"] | row["etf_raw_ask"] << 32 | row["slot_count"] << 64 | row["slot_mask"] << 112
+         | row["rebuilding"] << 121 | row["rate_bid"] << 128 | row["rate_ask"] << 160),
+    ]
 
 
 def unpack(value, fields):
@@ -192,7 +226,8 @@ class BankResponder:
                 bank = int(self.dut.bg_bank.value)
                 self.seen.append((bank, req))
                 if req["op"] == BG_READ:
-                    self.answers.append((cycle + self.latency, self.rows.get((bank, req["row"]), 0)))
+                    row = self.rows.get((bank, req["row"], req["group"]), self.rows.get((bank, req["row"]), 0))
+                    self.answers.append((cycle + self.latency, row))
                 elif self.answer_init:
                     self.answers.append((cycle + 1, random.getrandbits(sum(width for _, width in BG_RSP_FIELDS))))
             ready = int(self.dut.bg_req_valid.value) and not ready
@@ -400,7 +435,7 @@ async def test_read_write(dut):
 
     # Unmapped addresses
     for addr in (0x0048, 0x005C, 0x0064, 0x0088, 0x00A8, 0x00FC, 0x0114, 0x1038, 0x10FC, 0x111C, 0x1180,
-                 0x1234, 0x1238, 0x123C, 0x12F4, 0x1310, 0x1394, 0x1438, 0x143C, 0x1440, 0x2000, 0xFFFC):
+                 0x1234, 0x1238, 0x123C, 0x12F4, 0x1310, 0x1398, 0x1438, 0x143C, 0x1440, 0x2000, 0xFFFC):
         value, resp = await read(axil, addr)
         assert resp == AxiResp.SLVERR and value == 0, f"read 0x{addr:04x}: {resp} 0x{value:x}"
         assert await write(axil, addr, 0x12345678) == AxiResp.SLVERR, f"write 0x{addr:04x}"
@@ -552,7 +587,7 @@ async def test_counters(dut):
     rng = random.Random(11)
     layout = {"parse_events": ("parse", 4, 14), "track_events": ("track", 4, 7),
               "slice_events": ("slice", 4, len(regs.SLICE_EVENTS)),
-              "out_events": ("out", 1, 4), "scrub_events": ("scrub", 1, 5)}
+              "out_events": ("out", 1, 4), "scrub_events": ("scrub", 1, len(regs.SCRUB_EVENTS))}
     expected = {key: 0 for key in regs.all_counters()}
 
     for cycle in range(600):
@@ -651,7 +686,7 @@ async def test_window(dut):
             addr &= 0x3FF
         port_name = TABLE_PORT[table]
         port = PORT_NAMES.index(port_name + (str(slice_index) if port_name in ("lookup", "leg", "fanout") else ""))
-        data = rng.getrandbits(192)
+        data = allowed(table, rng.getrandbits(192))
         units.seen.clear()
         status = await command(axil, watchdog, table, op, slice_index, addr, data)
         assert status == 0, f"{table} op {op}: status 0x{status:x}"
@@ -680,7 +715,8 @@ async def test_window(dut):
     # Refused commands touch no unit
     refused = [(13, regs.OP_READ, 0), (15, regs.OP_WRITE, 0), ("SYMBOL", regs.OP_WRITE, 0x1000),
                ("SYMBOL", regs.OP_READ, 0x1000), ("LEG_CONFIG", regs.OP_INSERT, 0), ("LEG_STATE", regs.OP_WRITE, 2560),
-               ("LIST0", regs.OP_READ, 5120), ("BASKET", regs.OP_WRITE, 1024), ("BASKET_INIT", regs.OP_WRITE, 1024),
+               ("LIST0", regs.OP_READ, 6144), ("BASKET", regs.OP_WRITE, 1024), ("BASKET_INIT", regs.OP_WRITE, 1024),
+               ("SCRUB_LIST0", regs.OP_WRITE, 40960), ("BASKET_INIT", regs.OP_READ, 1 << 15),
                ("BASKET_INIT", regs.OP_DELETE, 0), ("SCRUB_BASKET", regs.OP_READ, 2048),
                ("INDIRECT", regs.OP_WRITE, 256), ("CHANNEL", regs.OP_READ, 128), ("LEG_BASIS", regs.OP_WRITE, 2560),
                ("LEG_BASIS", regs.OP_INSERT, 0), ("LEG_BASIS", regs.OP_DELETE, 0)]
@@ -824,7 +860,7 @@ async def test_timeout_limit(dut):
     status = await command(axil, watchdog, "BASKET_INIT", regs.OP_READ, 0, regs.basket_row_addr(3 * 8 + 5))
     assert status == 0, f"late basket row answer: TBL_STATUS 0x{status:x}"
     value = await read_data(axil)
-    expected = row["nav_bid_sum"] | row["nav_bid_carry"] << 80
+    expected = row["bid_sum"] | row["bid_carry"] << 80
     assert value == expected, f"late basket row answer: 0x{value:x} expected 0x{expected:x}"
     dut._log.info("basket row read answered after 8,000 cycles completes")
 
@@ -856,22 +892,17 @@ async def test_basket_rows(dut):
         assert await read_data(axil) == word, "init changed TBL_DATA"
 
         row = {name: rng.getrandbits(width) for name, width in BG_RSP_FIELDS}
-        bank.rows[(basket % 8, basket // 8)] = pack(row, BG_RSP_FIELDS)
-        views = [
-            row["nav_bid_sum"] | row["nav_bid_carry"] << 80,
-            row["nav_ask_sum"] | row["nav_ask_carry"] << 80,
-            row["etf_scaled_bid"] | row["etf_scaled_ask"] << 64 | row["coverage"] << 128 | row["bad_critical"] << 176,
-            (row["etf_raw_bid"] | row["etf_raw_ask"] << 32 | row["slot_count"] << 64 | row["slot_mask"] << 112
-             | row["rebuilding"] << 121),
-        ]
-        for view, expected in enumerate(views):
+        row["rate_bid"] = row["rate_ask"] = RATE_ONE
+        bank.rows[(basket % 8, basket // 8, 0)] = pack(row, BG_RSP_FIELDS)
+        for view, expected in enumerate(views_of(row)):
             bank.seen.clear()
             status = await command(axil, watchdog, "BASKET_INIT", regs.OP_READ, 0, regs.basket_row_addr(basket, view))
             assert status == 0
             assert bank.seen[0][1]["op"] == BG_READ and bank.seen[0][0] == basket % 8
+            assert bank.seen[0][1]["group"] == 0, f"basket {basket} view {view}: read of group {bank.seen[0][1]}"
             value = await read_data(axil)
             assert value == expected, f"basket {basket} view {view}: 0x{value:x} expected 0x{expected:x}"
-        dut._log.info("basket %d: init and four views checked", basket)
+        dut._log.info("basket %d: init and four views of group 0 checked", basket)
 
 
 @cocotb.test()
@@ -1021,7 +1052,7 @@ async def test_table_note(dut):
     if not shadow:
         refused.append(("SCRUB_LIST1", regs.OP_WRITE, 0, 0))
     for table, op, slice_index, addr in started + refused:
-        word = rng.getrandbits(192)
+        word = allowed(table, rng.getrandbits(192))
         before = len(notes)
         status = await command(axil, watchdog, table, op, slice_index, addr, word)
         await ClockCycles(dut.clk, 2)
@@ -1445,7 +1476,7 @@ async def test_ecc_inject(dut):
         if unit_error:
             units.force_error.add(port)
         count = len(units.flips)
-        status = await command(axil, watchdog, table, op, slice_index, addr, rng.getrandbits(64))
+        status = await command(axil, watchdog, table, op, slice_index, addr, allowed(table, rng.getrandbits(64)))
         units.force_error.clear()
         assert len(units.flips) == count + 1, f"{table} op {op}: not sent"
         return units.flips[-1], status
@@ -1472,13 +1503,13 @@ async def test_ecc_inject(dut):
         dut._log.info("symbol op %d took the injection, status 0x%x", op, status)
 
     # A command that the window refuses is not sent and leaves it armed
-    word = regs.ecc_inject_word("LIST1" if int(dut.build_shadow.value) else "LIST0", 101, 0)
+    word = regs.ecc_inject_word("LIST1" if int(dut.build_shadow.value) else "LIST0", 109, 0)
     table = "LIST1" if int(dut.build_shadow.value) else "LIST0"
     await write(axil, inject_addr, word)
-    status = await command(axil, watchdog, table, regs.OP_WRITE, 0, 5120, 0)
+    status = await command(axil, watchdog, table, regs.OP_WRITE, 0, 6144, 0)
     assert status == regs.TBL_ERROR and (await read(axil, inject_addr))[0] == word
-    flip, _ = await issue(table, regs.OP_WRITE, 1, 5119)
-    assert flip == {"valid": 1, "two": 1, "bit0": 101, "bit1": 0}, f"{table}: {flip}"
+    flip, _ = await issue(table, regs.OP_WRITE, 1, 6143)
+    assert flip == {"valid": 1, "two": 1, "bit0": 109, "bit1": 0}, f"{table}: {flip}"
     dut._log.info("a refused command left the injection armed for the next write")
 
     # A write without ARMED disarms
@@ -1753,7 +1784,7 @@ async def test_bank_late_answer(dut):
     assert status == 0, f"read after the late row: 0x{status:x}"
     value = await read_data(axil)
     row = rows[4 * 8 + 5]
-    expected = row["nav_bid_sum"] | row["nav_bid_carry"] << 80
+    expected = row["bid_sum"] | row["bid_carry"] << 80
     assert value == expected, f"read after the late row: 0x{value:x}, expected 0x{expected:x}"
     trace.check_offer_after_answer(timed_out, "late row")
     dut._log.info("late row dropped, next read offered the cycle after it")
@@ -1851,3 +1882,120 @@ async def test_basis_ecc_status(dut):
     await ClockCycles(dut.clk, 4)
     assert await raw_read(dut, log_addr) == regs_log("LEG_BASIS", 1, 0, 600)
     assert await raw_read(dut, status_addr) == 0 and await raw_read(dut, 0x1434) == 5
+
+
+@cocotb.test()
+async def test_version(dut):
+    """The ID register gives register map version 4, and a write leaves it."""
+    await start(dut)
+    Watchdog(dut)
+    offset = regs.BY_NAME["ID"].offset
+    value, resp = await raw_read_full(dut, offset)
+    assert resp == 0 and value == 0x534E4704, f"ID 0x{value:08x}"
+    await raw_write(dut, offset, 0)
+    assert await raw_read(dut, offset) == 0x534E4704, "ID changed by a write"
+    dut._log.info("ID 0x%08x: block SNG, register map version %d", value, value & 0xFF)
+
+
+@cocotb.test()
+async def test_fx_list_counter(dut):
+    """The scrubber's FX_LIST event counts in the word after ORDER."""
+    await start(dut)
+    Watchdog(dut)
+    fx_list = 0x1380 + 4 * 5
+    order = 0x1380 + 4 * 4
+    for _ in range(3):
+        await pulse(dut, "scrub_events", 1 << 5)
+    await pulse(dut, "scrub_events", 1 << 4)
+    await ClockCycles(dut.clk, 3)
+    counts = (await raw_read(dut, fx_list), await raw_read(dut, order))
+    assert counts == (3, 1), f"FX_LIST and ORDER read {counts}"
+    await raw_write(dut, fx_list, 7)
+    assert await raw_read(dut, fx_list) == 0 and await raw_read(dut, order) == 1, "clear of FX_LIST"
+    dut._log.info("FX_LIST counted 3 at 0x%04x beside ORDER, and cleared alone", fx_list)
+
+
+@cocotb.test()
+async def test_basket_groups(dut):
+    """A BASKET_INIT read takes the group from address bits 14:12 and shows its values and rates."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    UnitResponder(dut)
+    bank = BankResponder(dut)
+    rng = random.Random(41)
+    for basket in rng.sample(range(1024), 6):
+        rows = []
+        for group in range(GROUPS):
+            row = {name: rng.getrandbits(width) for name, width in BG_RSP_FIELDS}
+            if group == 0:
+                row["rate_bid"] = row["rate_ask"] = RATE_ONE
+            bank.rows[(basket % 8, basket // 8, group)] = pack(row, BG_RSP_FIELDS)
+            rows.append(row)
+        for group in rng.sample(range(GROUPS), GROUPS):
+            for view, expected in enumerate(views_of(rows[group])):
+                bank.seen.clear()
+                address = (group << 12) | (view << 10) | basket
+                status = await command(axil, watchdog, "BASKET_INIT", regs.OP_READ, 0, address)
+                assert status == 0, f"basket {basket} group {group} view {view}: status 0x{status:x}"
+                seen_bank, req = bank.seen[0]
+                assert (seen_bank, req["row"], req["group"], req["op"]) == (basket % 8, basket // 8, group, BG_READ), \
+                    f"basket {basket} group {group}: request {seen_bank} {req}"
+                value = await read_data(axil)
+                assert value == expected, f"basket {basket} group {group} view {view}: 0x{value:x}, " \
+                                          f"expected 0x{expected:x}"
+        dut._log.info("basket %d: four views of each of the eight groups checked", basket)
+    # Group 0 in view 3 shows the dollar rates
+    basket = 77
+    row = {name: 0 for name, _ in BG_RSP_FIELDS}
+    row["rate_bid"] = row["rate_ask"] = RATE_ONE
+    bank.rows[(basket % 8, basket // 8, 0)] = pack(row, BG_RSP_FIELDS)
+    await command(axil, watchdog, "BASKET_INIT", regs.OP_READ, 0, (3 << 10) | basket)
+    value = await read_data(axil)
+    assert (value >> 128) & 0xFFFFFFFF == RATE_ONE and value >> 160 == RATE_ONE, f"group 0 rates 0x{value:x}"
+    dut._log.info("group 0 reads its rates as 10^8")
+
+
+@cocotb.test()
+async def test_entry_refusal(dut):
+    """List and scrub list writes with kind 3, an FX entry in group 0 or an ETF entry outside it are refused."""
+    await start(dut)
+    axil = master(dut)
+    watchdog = Watchdog(dut)
+    units = UnitResponder(dut)
+    BankResponder(dut)
+    rng = random.Random(43)
+    shadow = int(dut.build_shadow.value)
+    cases = []
+    for kind in range(4):
+        for group in (0, 1, 5, 7):
+            legal = kind == ENTRY_NORMAL or (kind == ENTRY_ETF and group == 0) or (kind == ENTRY_FX and group != 0)
+            cases.append((kind, group, legal))
+    lists = ["LIST0", "SCRUB_LIST0"] + (["LIST1", "SCRUB_LIST1"] if shadow else [])
+    checked = 0
+    for table in lists:
+        for kind, group, legal in cases:
+            weight = 0 if kind == ENTRY_FX else rng.getrandbits(32)
+            if table.startswith("LIST"):
+                entry = entry_bits(kind, group, rng.getrandbits(1), weight, rng.randrange(1024))
+                other = entry_bits(ENTRY_NORMAL, rng.randrange(8), 0, rng.getrandbits(32), rng.randrange(1024))
+                # Try the entry in either half of the row, beside a normal entry or beside zeros
+                words = [entry | other << LIST_ENTRY_W, other | entry << LIST_ENTRY_W, entry]
+            else:
+                words = [entry_bits(kind, group, 1, weight, rng.randrange(1 << 14), SCRUB_ENTRY_W)]
+            for word in words:
+                units.seen.clear()
+                address = rng.randrange(TABLE_SIZE[table])
+                status = await command(axil, watchdog, table, regs.OP_WRITE, rng.randrange(4), address, word)
+                if legal:
+                    assert status == 0, f"{table} kind {kind} group {group}: status 0x{status:x}"
+                    assert len(units.seen) == 1 and units.seen[0][4] == word, f"{table}: word not sent"
+                else:
+                    assert status == regs.TBL_ERROR, f"{table} kind {kind} group {group} taken: 0x{status:x}"
+                    assert not units.seen, f"{table} kind {kind} group {group}: refused word reached its unit"
+                checked += 1
+        # A read is never refused for what TBL_DATA holds
+        status = await command(axil, watchdog, table, regs.OP_READ, 0, 3, entry_bits(3, 0))
+        assert status == 0, f"{table} read refused"
+        dut._log.info("%s: kinds and groups checked", table)
+    dut._log.info("%d words checked against the refusal rule", checked)
