@@ -863,10 +863,10 @@ group that the evaluation carries. Every change of a group's values or rates rea
 that group, so this has no effect that the ports show. Each evaluation decides as if every group had been converted
 from the bank's values at the time of its update.
 
-A pass check and a host row write change several groups at once, and send one evaluation for each changed group. All
-but the last of them are refresh evaluations, which update the resolver's copy of their group and then neither fire,
-change arming nor count ``BLOCKED``. A host row write sends a single refresh evaluation of group 0, which also sets
-every other group's copy to 0.
+A pass check can change every group at once, so it sends eight evaluations, one for each group. All but the last of
+them are refresh evaluations, which update the resolver's copy of their group and then neither fire, change arming nor
+count ``BLOCKED``. A host row write sends a single refresh evaluation of group 0, which also sets every other group's
+copy to 0.
 
 A side fires when its condition holds, ``CTRL.TRIGGER_ENABLE`` is set, the basket is enabled and not rebuilding, its
 coverage is at least its coverage threshold, its bad-critical count is 0, the trigger inhibit is off, the purity rule
