@@ -1320,8 +1320,8 @@ When ``CTRL.PUBLISH_ENABLE`` is set, the publisher reads the baskets in ascendin
 and sends one 384-bit ``nav_msg_t`` per basket on the NAV stream, starting at most one message every
 ``PUBLISH_INTERVAL`` cycles. With 0 the banks set the rate. Each basket takes eight reads through its bank's
 background port (see Basket rows), one for each group in the order 0 to 7, and the read of group 0 also gives the row's
-coverage and flags. The publisher converts each group by the rule under Resolver, with a multiplier of its own, and
-sends ``Vbid`` and ``Vask``. It keeps at most four reads in flight, so a message takes at least two round trips
+coverage and flags. The publisher converts each group by the rule under Resolver, with a bid and an ask multiplier
+of its own that serve the groups in turn, and sends ``Vbid`` and ``Vask``. It keeps at most four reads in flight, so a message takes at least two round trips
 through the background port. Values include speculative contributions. The eight reads of a basket are not made in
 one cycle, so an update that reaches the basket between them can show in some groups of the message and not in
 others.

@@ -64,9 +64,8 @@ module sng_nav_pub
   sample_t                               head_stage_q;
   logic                                  head_move;
 
-  // Operand stage, one group for two cycles: bid, then ask
+  // Operand stage, one group a cycle
   logic                                  operand_valid_q;
-  logic                                  operand_ask_q;
   logic                                  operand_first_q;
   logic                                  operand_last_q;
   logic     [   ACC_W-1:0]               value_bid_q;
@@ -88,8 +87,10 @@ module sng_nav_pub
   logic     [ VALUE_W-1:0]               bid_carry_q;
   logic     [ VALUE_W-1:0]               ask_sum_q;
   logic     [ VALUE_W-1:0]               ask_carry_q;
-  logic     [ VALUE_W-1:0]               mac_sum;
-  logic     [ VALUE_W-1:0]               mac_carry;
+  logic     [ VALUE_W-1:0]               bid_mac_sum;
+  logic     [ VALUE_W-1:0]               bid_mac_carry;
+  logic     [ VALUE_W-1:0]               ask_mac_sum;
+  logic     [ VALUE_W-1:0]               ask_mac_carry;
 
   // Message
   logic                                  final_q;
@@ -255,24 +256,19 @@ module sng_nav_pub
     end
   end
 
-  // Hold the operands for the bid and then the ask product
+  // Hold the operands of one group, and stall while the last basket waits for the output
   assign final_fire = final_q && out_advance && (emit_wait_q == '0);
   assign advance = !final_q || final_fire;
   assign step = operand_valid_q && advance;
-  assign operand_free = !operand_valid_q || (step && operand_ask_q);
+  assign operand_free = !operand_valid_q || step;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       operand_valid_q <= 1'b0;
-      operand_ask_q   <= 1'b0;
-    end else begin
-      if (head_move) begin
-        operand_valid_q <= 1'b1;
-        operand_ask_q   <= 1'b0;
-      end else if (step) begin
-        operand_valid_q <= !operand_ask_q;
-        operand_ask_q   <= !operand_ask_q;
-      end
+    end else if (head_move) begin
+      operand_valid_q <= 1'b1;
+    end else if (step) begin
+      operand_valid_q <= 1'b0;
     end
   end
 
@@ -294,33 +290,39 @@ module sng_nav_pub
     end
   end
 
-  // Convert and accumulate, starting each basket from zero
-  sng_nav_pub_mac u_mac (
-      .value    (operand_ask_q ? value_ask_q : value_bid_q),
-      .rate     (operand_ask_q ? rate_ask_q : rate_bid_q),
-      .acc_sum  (operand_first_q ? '0 : (operand_ask_q ? ask_sum_q : bid_sum_q)),
-      .acc_carry(operand_first_q ? '0 : (operand_ask_q ? ask_carry_q : bid_carry_q)),
-      .sum      (mac_sum),
-      .carry    (mac_carry)
+  // Convert and accumulate both sides, starting each basket from zero
+  sng_nav_pub_mac u_bid_mac (
+      .value    (value_bid_q),
+      .rate     (rate_bid_q),
+      .acc_sum  (operand_first_q ? '0 : bid_sum_q),
+      .acc_carry(operand_first_q ? '0 : bid_carry_q),
+      .sum      (bid_mac_sum),
+      .carry    (bid_mac_carry)
+  );
+
+  sng_nav_pub_mac u_ask_mac (
+      .value    (value_ask_q),
+      .rate     (rate_ask_q),
+      .acc_sum  (operand_first_q ? '0 : ask_sum_q),
+      .acc_carry(operand_first_q ? '0 : ask_carry_q),
+      .sum      (ask_mac_sum),
+      .carry    (ask_mac_carry)
   );
 
   always_ff @(posedge clk) begin
     if (step) begin
-      if (operand_ask_q) begin
-        ask_sum_q   <= mac_sum;
-        ask_carry_q <= mac_carry;
-      end else begin
-        bid_sum_q   <= mac_sum;
-        bid_carry_q <= mac_carry;
-      end
+      bid_sum_q   <= bid_mac_sum;
+      bid_carry_q <= bid_mac_carry;
+      ask_sum_q   <= ask_mac_sum;
+      ask_carry_q <= ask_mac_carry;
     end
   end
 
-  // Finish the basket after its last ask product
+  // Finish the basket after its last group
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       final_q <= 1'b0;
-    end else if (step && operand_ask_q && operand_last_q) begin
+    end else if (step && operand_last_q) begin
       final_q <= 1'b1;
     end else if (final_fire) begin
       final_q <= 1'b0;
@@ -328,7 +330,7 @@ module sng_nav_pub
   end
 
   always_ff @(posedge clk) begin
-    if (step && operand_ask_q && operand_last_q) begin
+    if (step && operand_last_q) begin
       final_coverage_q <= basket_coverage_q;
       final_flags_q <= basket_flags_q;
     end
