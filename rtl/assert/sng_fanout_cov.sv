@@ -26,7 +26,12 @@ module sng_fanout_cov
     input list_entry_t [1:0] entry,
     input walk_kind_e        row_kind,
     input logic              second_list,
-    input walk_kind_e        walk_kind
+    input walk_kind_e        walk_kind,
+
+    // Capture mark and swap list of the row sent, and the raw kinds of its entries
+    input logic              row_marked,
+    input logic              row_swap,
+    input logic              row_set
 );
 
   // Errors by reader and class
@@ -117,6 +122,22 @@ module sng_fanout_cov
   c_basis_both_lists :
   cover property (@(posedge clk) disable iff (!rst_n) second_list && walk_kind == WALK_BASIS);
 
+  // FX entries marked for the open pass, and sent from each list of a swap
+  c_fx_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) row_marked && row_kind != WALK_STATUS && kept_fx != '0);
+
+  c_fx_swap_first_list :
+  cover property (@(posedge clk) disable iff (!rst_n) row_swap && !row_set && kept_fx != '0);
+
+  c_fx_swap_second_list :
+  cover property (@(posedge clk) disable iff (!rst_n) row_swap && row_set && kept_fx != '0);
+
+  // Uncorrectable entry whose stored kind reads FX
+  c_fx_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (row_report[0] && row_bad[0] && entry[0].kind == ENTRY_FX)
+    || (row_report[1] && row_bad[1] && entry[1].kind == ENTRY_FX));
+
 endmodule
 
 bind sng_fanout sng_fanout_cov u_sng_fanout_cov (
@@ -141,5 +162,8 @@ bind sng_fanout sng_fanout_cov u_sng_fanout_cov (
     .entry         (row_entry),
     .row_kind      (row_walk_q.kind),
     .second_list   (list_done && !finish),
-    .walk_kind     (walk_q.kind)
+    .walk_kind     (walk_q.kind),
+    .row_marked    (row_walk_q.mark.valid),
+    .row_swap      (row_swap_q),
+    .row_set       (row_set_q)
 );
