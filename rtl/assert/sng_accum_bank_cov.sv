@@ -21,7 +21,9 @@ module sng_accum_bank_cov #(
     input logic check_apply,
     input logic check_first,
     input logic check_mismatch,
-    input logic init_apply
+    input logic init_apply,
+    input logic check_group_foreign,
+    input logic check_rates_captured
 );
 
   typedef enum int unsigned {
@@ -95,6 +97,17 @@ module sng_accum_bank_cov #(
   c_init_sequence :
   cover property (@(posedge clk) disable iff (!rst_n) init_apply);
 
+  // Rate overwrite merging with an update of its group in flight
+  c_rate_merge_newer :
+  cover property (@(posedge clk) disable iff (!rst_n) rate_apply && group_newer_hit);
+
+  c_rate_merge_older :
+  cover property (@(posedge clk) disable iff (!rst_n) rate_apply && group_older_hit && !group_newer_hit);
+
+  // Check of a foreign group whose rates the pass captured
+  c_check_rates_captured :
+  cover property (@(posedge clk) disable iff (!rst_n) check_apply && check_group_foreign && check_rates_captured);
+
 endmodule
 
 bind sng_accum_bank sng_accum_bank_cov #(
@@ -118,5 +131,7 @@ bind sng_accum_bank sng_accum_bank_cov #(
     .check_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_CHECK)),
     .check_first(p1_op.first),
     .check_mismatch(mismatch),
-    .init_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_INIT) && p1_op.last)
+    .init_apply(p1_valid && advance && (p1_op.op == sng_bank_pkg::OP_INIT) && p1_op.last),
+    .check_group_foreign(p1_op.group != sng_pkg::GROUP_W'(sng_pkg::DOLLAR_GROUP)),
+    .check_rates_captured(u_update.held_group.rates_written)
 );
