@@ -20,6 +20,12 @@ module sng_resolver_lane_cov
     input logic                                   refresh_only,
     input logic        [GROUP_W-1:0]              group,
 
+    // Conversion of the group in stage 1
+    input logic                                   convert,
+    input logic                                   bid_negative,
+    input logic                                   ask_negative,
+    input logic                                   rates_differ,
+
     // Arming of the evaluated row, and every row's arm state before and after settling
     input logic                                   decide,
     input logic        [ROW_W-1:0]                row,
@@ -78,6 +84,13 @@ module sng_resolver_lane_cov
 
   c_refresh_only :
   cover property (@(posedge clk) disable iff (!rst_n) cache_write && refresh_only);
+
+  // Negative bid converted at the ask rate, and negative ask at the bid rate
+  c_convert_bid_at_ask :
+  cover property (@(posedge clk) disable iff (!rst_n) convert && bid_negative && rates_differ);
+
+  c_convert_ask_at_bid :
+  cover property (@(posedge clk) disable iff (!rst_n) convert && ask_negative && rates_differ);
 
   // Mark the sides whose provisional change is a re-arm by an evaluation without a slot of its own
   logic [BANK_ROWS-1:0][1:0] slotless;
@@ -150,6 +163,10 @@ bind sng_resolver_lane sng_resolver_lane_cov u_cov (
     .clear_groups (s3.clear_groups),
     .refresh_only (s3.refresh_only),
     .group        (s3.group),
+    .convert      (s1_valid && advance),
+    .bid_negative (u_convert_bid.value[ACC_W-1]),
+    .ask_negative (u_convert_ask.value[ACC_W-1]),
+    .rates_differ (s1.values.rate_bid != s1.values.rate_ask),
     .decide      (decide),
     .row         (s4_row),
     .own_valid   (own_valid),
