@@ -6,7 +6,6 @@ from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly, ReadWrite
 from pyuvm import uvm_test
 
 from env import TopEnv, Watchdog, LaneItem, LaneSequence, cycle_now, PERIOD_PS, backpressure
-from formats import FX_GROUPS
 from groups import check_groups, check_nav_message, fx_baskets
 from model import InavModel
 from regs import CTRL_TRIGGER_ENABLE, CTRL_PUBLISH_ENABLE, COUNTERS, IRQ_GAP, IRQ_FRAME_KILL, IRQ_TABLE_DONE
@@ -16,8 +15,8 @@ READY_OUTPUTS = ["s0_axis_tready", "s1_axis_tready", "s2_axis_tready", "s3_axis_
                  "s_axil_wready", "s_axil_arready"]
 VALID_OUTPUTS = ["m_trig_tvalid", "m_nav_tvalid", "s_axil_bvalid", "s_axil_rvalid", "irq"]
 
-# Polls of 256 cycles for a publisher round, which reads every group of each basket
-NAV_ROUND_POLLS = 64 * FX_GROUPS
+# Polls of 256 cycles for a publisher round
+NAV_ROUND_POLLS = 64
 
 
 def bit(handle):
