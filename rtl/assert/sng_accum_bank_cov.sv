@@ -104,6 +104,11 @@ module sng_accum_bank_cov #(
   c_rate_merge_older :
   cover property (@(posedge clk) disable iff (!rst_n) rate_apply && group_older_hit && !group_newer_hit);
 
+  // First access of a check right behind a capture
+  c_check_first_behind_capture :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (update_apply && rate_capture) ##[1:2] (check_apply && check_first));
+
   // Check of a foreign group whose rates the pass captured
   c_check_rates_captured :
   cover property (@(posedge clk) disable iff (!rst_n) check_apply && check_group_foreign && check_rates_captured);
