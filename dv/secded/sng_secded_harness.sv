@@ -16,7 +16,7 @@ module sng_secded_harness
     output logic [WIDTHS-1:0]                 uncorrectable
 );
 
-  localparam int unsigned DATA_WIDTHS[WIDTHS] = '{44, 48, 77, 93, 103, 166, 32};
+  localparam int unsigned DATA_WIDTHS[WIDTHS] = '{48, 52, 77, 94, 103, 166, 32};
 
   // One encoder and one decoder at each protected width
   for (genvar w = 0; w < WIDTHS; w++) begin : g_width
