@@ -16,7 +16,15 @@ module sng_secded_harness
     output logic [WIDTHS-1:0]                 uncorrectable
 );
 
-  localparam int unsigned DATA_WIDTHS[WIDTHS] = '{44, 48, 77, 93, 103, 166, 32};
+  localparam int unsigned DATA_WIDTHS[WIDTHS] = '{
+      LIST_ENTRY_W,
+      SCRUB_ENTRY_W,
+      SYM_SLOT_W,
+      SCRUB_BASKET_W,
+      LEG_CFG_DATA_W,
+      LEG_STATE_DATA_W,
+      LEG_BASIS_W
+  };
 
   // One encoder and one decoder at each protected width
   for (genvar w = 0; w < WIDTHS; w++) begin : g_width

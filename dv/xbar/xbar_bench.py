@@ -90,7 +90,8 @@ class XbarBench:
         value = pack_upd(
             kind=self.kind_of(port),
             basket=rng.randrange(128) * BANKS + bank,
-            etf=rng.getrandbits(1),
+            entry=rng.randrange(3),
+            group=rng.getrandbits(3),
             prod_bid=(port << SEQ_SHIFT) | seq,
             prod_ask=rng.getrandbits(65),
             raw_bid=rng.getrandbits(32),

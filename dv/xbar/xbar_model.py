@@ -14,7 +14,8 @@ UPD_TICK, UPD_UNDO, UPD_STATUS, UPD_FIX, UPD_BASIS = range(5)
 UPD_FIELDS = [
     ("kind", 3),
     ("basket", 10),
-    ("etf", 1),
+    ("entry", 2),
+    ("group", 3),
     ("prod_bid", 65),
     ("prod_ask", 65),
     ("raw_bid", 32),
