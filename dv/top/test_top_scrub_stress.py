@@ -663,7 +663,7 @@ class SwapReleaseTest(ScrubTest):
         self.say(f"committed trigger groups (tag, triggers): {committed}")
         counts = await self.counts()
         passes = counts.pop("PASS")
-        assert counts == {"CORRECT": 0, "RETRY": 1, "SWAP": 1, "ORDER": 0}, f"scrub counters {counts}"
+        assert counts == {"CORRECT": 0, "RETRY": 1, "SWAP": 1, "ORDER": 0, "FX_LIST": 0}, f"scrub counters {counts}"
         assert passes >= passes_after + (SCRUB_AFTER if self.scrub_during else 0), f"PASS counts {passes}"
         irq = await host.read("IRQ_STATUS")
         assert irq & IRQ_SWAP_DONE and bit(self.dut.irq) == 1, f"IRQ_STATUS {irq:#x} without swap-done"
