@@ -53,6 +53,10 @@ rtl/sng_csa_merge.sv
 rtl/sng_accum_update.sv
 rtl/sng_accum_bank.sv
 rtl/sng_resolver_pkg.sv
+rtl/sng_prefix_add.sv
+rtl/sng_csa_tree.sv
+rtl/sng_resolver_convert.sv
+rtl/sng_resolver_cache.sv
 rtl/sng_resolver_margin.sv
 rtl/sng_resolver_lane.sv
 rtl/sng_trigger_merge.sv
@@ -80,5 +84,7 @@ rtl/sng_regs_ecc.sv
 rtl/sng_regs.sv
 rtl/sng_bg_split.sv
 rtl/sng_bg_arb.sv
+rtl/sng_nav_pub_add.sv
+rtl/sng_nav_pub_mac.sv
 rtl/sng_nav_pub.sv
 rtl/sng_top.sv
