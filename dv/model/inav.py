@@ -241,7 +241,12 @@ class InavModel:
 
     def initialize(self, number, cash, bad_critical, rebuilding=False):
         """A basket row initialization: the dollar group at the cash, every other group and rate, coverage and the
-        ETF fields 0, arming kept."""
+        ETF fields 0, arming kept.
+
+        Killed frames change nothing here, so initialize a basket only while its FX and ETF legs hold no price, or
+        quote them again before a frame of theirs is killed: the undo of a walk that reached the basket writes the
+        committed rates back, where the model keeps the cleared ones.
+        """
         basket = self.tables.baskets[number]
         basket.clear_groups(cash)
         basket.bad_critical = bad_critical
