@@ -4,28 +4,16 @@ from dataclasses import dataclass
 
 from cocotb.triggers import ClockCycles
 
-from model import Entry, ScrubTables, sorted_entries
+from formats import ACC_BITS, FX_GROUPS, KIND_ETF, KIND_FX, KIND_NORMAL, RATE_ONE, convert as convert_group
+from model import Entry, ScrubEntry, ScrubTables
 from model.state import wrap_signed
-from regs import BASKET_INIT, CTRL_PUBLISH_ENABLE, OP_READ
+from regs import CTRL_PUBLISH_ENABLE
 from scenario import Universe
-from trig import signed
-
-FX_GROUPS = 8
-RATE_ONE = 100_000_000
-ACC_BITS = 80
-ACC_MASK = (1 << ACC_BITS) - 1
-VALUE_BITS = 128
 
 # Rates in units of 10^-8 dollar per unit of currency
 EUR = 108_345_000
 JPY = 670_000
 GBP = 126_510_000
-
-VIEW_SHIFT = 10
-GROUP_SHIFT = 12
-REBUILDING_BIT = 121
-RATE_BID_SHIFT = 128
-RATE_ASK_SHIFT = 160
 
 
 @dataclass(frozen=True)
@@ -37,7 +25,26 @@ class GroupEntry(Entry):
 
     @property
     def kind(self):
-        return 2 if self.fx else 1 if self.etf else 0
+        return KIND_FX if self.fx else KIND_ETF if self.etf else KIND_NORMAL
+
+
+@dataclass(frozen=True)
+class GroupScrubEntry(ScrubEntry):
+    """A scrubber list entry with its currency group."""
+
+    group: int = 0
+    fx: bool = False
+
+    @property
+    def kind(self):
+        return KIND_FX if self.fx else KIND_ETF if self.etf else KIND_NORMAL
+
+
+def scrub_order(pairs):
+    """Scrubber entries of one basket sorted by slice and local leg index, from (slice, leg, list entry)."""
+    chosen = [GroupScrubEntry(slice_index, leg, entry.weight, entry.critical, entry.etf, entry.group, entry.fx)
+              for slice_index, leg, entry in pairs]
+    return sorted(chosen, key=lambda entry: entry.key)
 
 
 class FxUniverse(Universe):
@@ -89,7 +96,7 @@ class FxUniverse(Universe):
                     continue
                 cash = plan.cash if weight_set == 0 else plan.cash1
                 pairs = [(self.instruments[name], entry) for name, entry in self.plan_entries(plan, weight_set, True)]
-                entries = sorted_entries((item.slice, item.leg, entry) for item, entry in pairs)
+                entries = scrub_order((item.slice, item.leg, entry) for item, entry in pairs)
                 index = scrub.load(weight_set, number, cash, entries, index)
         return scrub
 
@@ -125,11 +132,8 @@ def expected_groups(tables, number):
 
 def convert(values, rates):
     """Vbid and Vask: each group's value times its bid or ask rate by the value's sign."""
-    v_bid = v_ask = 0
-    for (bid, ask), (rate_bid, rate_ask) in zip(values, rates):
-        v_bid += bid * (rate_bid if bid >= 0 else rate_ask)
-        v_ask += ask * (rate_ask if ask >= 0 else rate_bid)
-    return v_bid, v_ask
+    converted = [convert_group(*pair, *rate_pair) for pair, rate_pair in zip(values, rates)]
+    return sum(bid for bid, _ in converted), sum(ask for _, ask in converted)
 
 
 def fx_conditions(tables, number):
@@ -159,25 +163,6 @@ def convert_conditions(model):
         basket.conditions = conditions
 
 
-def decode_fx_nav(value, cycle):
-    """The 384-bit NAV message: basket, flags, coverage, Vbid and Vask."""
-    return FxNav(basket=(value >> 368) & 0x3FF, flags=(value >> 352) & 0xFFFF,
-                 coverage=(value >> 304) & ((1 << 48) - 1), v_bid=signed((value >> 128) & ((1 << 128) - 1), 128),
-                 v_ask=signed(value & ((1 << 128) - 1), 128), reserved=(value >> 256) & ((1 << 48) - 1) |
-                 (value >> 378) << 48, cycle=cycle)
-
-
-@dataclass(frozen=True)
-class FxNav:
-    basket: int
-    flags: int
-    coverage: int
-    v_bid: int
-    v_ask: int
-    reserved: int
-    cycle: int
-
-
 class FxSteps:
     """Reads of the group views, and checks of groups, rates, converted values and the NAV stream."""
 
@@ -186,20 +171,11 @@ class FxSteps:
 
     def start_fx(self):
         convert_conditions(self.model)
-        self.env.navs.decode = decode_fx_nav
 
     async def read_group(self, number, group):
         """Values and rates of one group as BASKET_INIT views 0, 1 and 3 give them."""
-        host = self.env.host
-        words = []
-        for view in (0, 1, 3):
-            _, word = await host.table(BASKET_INIT, OP_READ, number | view << VIEW_SHIFT | group << GROUP_SHIFT)
-            words.append(word)
-        bid = (words[0] + (words[0] >> ACC_BITS)) & ACC_MASK
-        ask = (words[1] + (words[1] >> ACC_BITS)) & ACC_MASK
-        rate_bid = signed((words[2] >> RATE_BID_SHIFT) & 0xFFFFFFFF, 32)
-        rate_ask = signed((words[2] >> RATE_ASK_SHIFT) & 0xFFFFFFFF, 32)
-        return [wrap_signed(bid, ACC_BITS), wrap_signed(ask, ACC_BITS)], [rate_bid, rate_ask]
+        view = await self.env.host.read_group(number, group)
+        return [view.value_bid, view.value_ask], [view.rate_bid, view.rate_ask]
 
     async def check_groups(self, numbers=None, groups=range(FX_GROUPS)):
         """Every group's values and rates of the baskets against the model."""
@@ -258,10 +234,10 @@ class FxSteps:
                 continue
             expected = self.model.tables.expected_basket(number)
             v_bid, v_ask = convert(*expected_groups(self.model.tables, number))
-            want = (v_bid, v_ask, expected["coverage"], 1 if expected["bad_critical"] == 0 else 0, 0)
-            got = (message.v_bid, message.v_ask, message.coverage, message.flags, message.reserved)
+            want = (v_bid, v_ask, expected["coverage"], 1 if expected["bad_critical"] == 0 else 0)
+            got = (message.v_bid, message.v_ask, message.coverage, message.flags)
             if got != want:
-                errors.append(f"NAV message of basket {number} (Vbid, Vask, coverage, flags, reserved): {got}, "
+                errors.append(f"NAV message of basket {number} (Vbid, Vask, coverage, flags): {got}, "
                               f"expected {want}")
         self.say(f"NAV stream checked for {len(numbers)} baskets, {len(errors)} wrong")
         return errors
