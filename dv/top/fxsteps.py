@@ -73,6 +73,8 @@ class FxUniverse(Universe):
         fx = getattr(plan, "scrub_fx" if scrub else "fx", {})
         for group, name in sorted(fx.items()):
             pairs.append((name, GroupEntry(plan.number, 0, True, False, group, True)))
+        if scrub:
+            pairs += getattr(plan, "scrub_extra", [])
         if plan.etf is not None:
             cu = plan.cu if weight_set == 0 or plan.cu1 is None else plan.cu1
             pairs.append((plan.etf, GroupEntry(plan.number, cu, True, True, 0)))
