@@ -9,9 +9,10 @@ from cocotb.triggers import ClockCycles
 from bench import TopTest
 from env import cycle_now
 from memories import list_layout
-from fxsteps import (EUR, GBP, JPY, RATE_ONE, FxSteps, FxUniverse, balanced_cash, convert, expected_groups,
-                     fx_conditions)
+from fxsteps import EUR, GBP, JPY, RATE_ONE, FxSteps, balanced_cash, signed_groups
 from model import BasketConfig
+from model.state import buy_holds, converted_values, sell_holds
+from scenario import Universe
 from regs import counter_address
 from steps import P, Steps
 
@@ -25,10 +26,6 @@ class FxTest(FxSteps, TopTest, Steps):
 
     cycle_budget = 600_000
     idle_budget = 100_000
-
-    async def bring_up(self, universe, trigger_enable=True, scrub=False):
-        await super().bring_up(universe, trigger_enable, scrub)
-        self.start_fx()
 
     def lanes_of(self, name):
         venue = self.universe.instruments[name].venue
@@ -56,16 +53,16 @@ class FxTest(FxSteps, TopTest, Steps):
 def currency_universe(seed):
     """Dollar legs A and the ETF E, euro legs S and R, the yen leg T, the sterling leg G, and the FX legs EUR, JPY
     and GBP, spread over both venues."""
-    u = FxUniverse(seed=seed, gap_hold=400)
+    u = Universe(seed=seed, gap_hold=400)
     u.instrument("E", 0, 1)
     u.instrument("A", 0, 2)
     u.instrument("S", 1, 0)
     u.instrument("R", 1, 1)
     u.instrument("T", 1, 2)
     u.instrument("G", 0, 5)
-    u.instrument("EUR", 0, 3, reference=EUR)
-    u.instrument("JPY", 1, 3, reference=JPY)
-    u.instrument("GBP", 0, 4, reference=GBP)
+    u.fx_leg("EUR", 0, 3, reference=EUR)
+    u.fx_leg("JPY", 1, 3, reference=JPY)
+    u.fx_leg("GBP", 0, 4, reference=GBP)
     return u
 
 
@@ -98,10 +95,10 @@ class CurrencyBasketsTest(FxTest):
             for group, name in fx.items():
                 group_rates[group] = OPENING[name]
             prices = {name: OPENING[name] for name in OPENING}
-            cash = balanced_cash(u, members, cu, prices, group_rates)
+            cash = balanced_cash(members, cu, prices, group_rates)
             config = BasketConfig(True, NEVER, NEVER, 0) if threshold is None else \
                 BasketConfig(True, threshold, threshold, 0)
-            u.fx_basket(number, members, "E", cu, cash, config, fx)
+            u.basket(number, members, "E", cu, cash, config, fx=fx)
         return u
 
     async def scenario(self):
@@ -151,18 +148,18 @@ class R27Plan:
         self.discriminating = {"negative": 0, "positive": 0, "zero": 0}
 
     def value(self):
-        values, _ = expected_groups(self.test.model.tables, self.number)
+        values, _ = signed_groups(self.test.model, self.number)
         return values[self.group][self.side]
 
     def holds(self, rate_bid, rate_ask, swapped=False):
-        tables = self.test.model.tables
-        basket = tables.baskets[self.number]
-        values, rates = expected_groups(tables, self.number)
+        """The side's condition on the model's groups with the FX leg's rates replaced."""
+        basket = self.test.model.tables.baskets[self.number]
+        values, rates = signed_groups(self.test.model, self.number)
         rates[self.group] = [rate_ask, rate_bid] if swapped else [rate_bid, rate_ask]
-        v_bid, v_ask = convert(values, rates)
+        v_bid, v_ask = converted_values((*value, *pair) for value, pair in zip(values, rates))
         if self.side == 0:
-            return v_bid - (basket.etf_scaled_ask + basket.config.buy_threshold) * RATE_ONE >= 0
-        return (basket.etf_scaled_bid - basket.config.sell_threshold) * RATE_ONE - v_ask >= 0
+            return buy_holds(v_bid, basket.etf_scaled_ask, basket.config.buy_threshold)
+        return sell_holds(v_ask, basket.etf_scaled_bid, basket.config.sell_threshold)
 
     def deciding(self):
         """Which rate decides: 0 for the bid rate, 1 for the ask rate."""
@@ -215,7 +212,7 @@ class ReviewR27Test(FxTest):
     rounds = 4
 
     def build(self):
-        u = FxUniverse(seed=83, gap_hold=400)
+        u = Universe(seed=83, gap_hold=400)
         u.instrument("E", 0, 1)
         u.instrument("A", 0, 2)
         u.instrument("B", 0, 5)
@@ -223,12 +220,12 @@ class ReviewR27Test(FxTest):
         u.instrument("S", 1, 1)
         u.instrument("M", 1, 2)
         u.instrument("N", 1, 4)
-        u.instrument("EUR", 0, 3, reference=EUR)
-        u.instrument("CHF", 1, 3, reference=EUR)
-        u.fx_basket(10, [("A", 1, True, 0), ("L", 5, True, 1), ("S", -7, True, 1)], "E", 1, 0,
-                    BasketConfig(True, 0, NEVER, 0), {1: "EUR"})
-        u.fx_basket(11, [("B", 1, True, 0), ("M", 6, True, 4), ("N", -4, True, 4)], "E", 1, 0,
-                    BasketConfig(True, NEVER, 0, 0), {4: "CHF"})
+        u.fx_leg("EUR", 0, 3, reference=EUR)
+        u.fx_leg("CHF", 1, 3, reference=EUR)
+        u.basket(10, [("A", 1, True, 0), ("L", 5, True, 1), ("S", -7, True, 1)], "E", 1, 0,
+                 BasketConfig(True, 0, NEVER, 0), fx={1: "EUR"})
+        u.basket(11, [("B", 1, True, 0), ("M", 6, True, 4), ("N", -4, True, 4)], "E", 1, 0,
+                 BasketConfig(True, NEVER, 0, 0), fx={4: "CHF"})
         return u
 
     async def scenario(self):
@@ -268,8 +265,7 @@ class ReviewR27Test(FxTest):
         """Moves the dollar leg so that the boundary rate lies near the opening EUR rate, then crosses it."""
         tables = self.model.tables
         basket = tables.baskets[plan.number]
-        values, _ = expected_groups(tables, plan.number)
-        value = values[plan.group][side]
+        value = plan.value()
         target = EUR + 3_000 * round_index
         if side == 0:
             # Buy holds when A's bid + value * rate >= the ETF's ask, so A's bid goes where the rate is the target
@@ -283,10 +279,10 @@ class ReviewR27Test(FxTest):
         await self.quote(dollar_leg, bid, ask)
         if value == 0:
             # A zero value converts to 0 at any rate, so the FX quotes must not move the condition
-            before = fx_conditions(tables, plan.number)[side]
+            before = basket.conditions()[side]
             for ask in (EUR - 50_000, EUR + 50_000):
                 await self.rate(plan.fx, ask)
-                assert fx_conditions(tables, plan.number)[side] == before, "a zero group value moved with its rate"
+                assert basket.conditions()[side] == before, "a zero group value moved with its rate"
             return
         for want in (False, True, False, True, True, False):
             bid, ask = plan.quote(want)
@@ -302,20 +298,18 @@ class FxKillWithWaitingTickTest(FxTest):
     wait behind it; the undo restores the committed rates in every basket before the waiting quotes apply."""
 
     def build(self):
-        u = FxUniverse(seed=85, gap_hold=400)
+        u = Universe(seed=85, gap_hold=400)
         u.instrument("E", 0, 1)
         u.instrument("A", 0, 2)
         u.instrument("S", 1, 0)
-        u.instrument("EUR", 0, 3, reference=EUR)
-        u.fx_basket(30, [("A", 2, True, 0), ("S", 3, True, 1)], "E", 5, 0, BasketConfig(True, 0, NEVER, 0),
-                    {1: "EUR"})
-        u.fx_basket(31, [("S", -4, True, 2)], "E", 1, 0, BasketConfig(True, NEVER, 0, 0), {2: "EUR"})
-        u.fx_basket(32, [("S", 1, False, 6), ("A", -1, False, 0)], "E", 1, 3 * P, BasketConfig(True, NEVER, NEVER, 0),
-                    {6: "EUR"})
-        for number, plan in u.baskets.items():
-            members = [(name, weight, critical, plan.groups[name]) for name, weight, critical in plan.members]
-            plan.cash = balanced_cash(u, members, plan.cu, {"E": P, "A": P, "S": P}, [RATE_ONE, EUR, EUR, 0, 0, 0,
-                                                                                      EUR, 0])
+        u.fx_leg("EUR", 0, 3, reference=EUR)
+        u.basket(30, [("A", 2, True, 0), ("S", 3, True, 1)], "E", 5, 0, BasketConfig(True, 0, NEVER, 0), fx={1: "EUR"})
+        u.basket(31, [("S", -4, True, 2)], "E", 1, 0, BasketConfig(True, NEVER, 0, 0), fx={2: "EUR"})
+        u.basket(32, [("S", 1, False, 6), ("A", -1, False, 0)], "E", 1, 0, BasketConfig(True, NEVER, NEVER, 0),
+                 fx={6: "EUR"})
+        rates = [RATE_ONE] + [EUR] * 7
+        for plan in u.baskets.values():
+            plan.cash = balanced_cash(plan.members, plan.cu, {"E": P, "A": P, "S": P}, rates)
         return u
 
     async def scenario(self):
@@ -365,21 +359,21 @@ class FxLegNotFreshTest(FxTest):
     limit = 3
 
     def build(self):
-        u = FxUniverse(seed=87, gap_hold=400)
+        u = Universe(seed=87, gap_hold=400)
         u.instrument("E", 0, 1)
         u.instrument("A", 0, 2)
         u.instrument("S", 1, 0)
-        u.instrument("EUR", 1, 7, reference=EUR)
+        u.fx_leg("EUR", 1, 7, reference=EUR)
         u.instrument("K", 0, 4)
-        u.fx_basket(40, [("A", 2, True, 0), ("S", 3, False, 1)], "E", 5, 0, BasketConfig(True, 100, NEVER, 0),
-                    {1: "EUR"})
-        u.fx_basket(41, [("S", 1, False, 3)], "E", 1, 0, BasketConfig(True, 100, NEVER, 0), {3: "EUR"})
-        u.fx_basket(42, [("K", 1, True, 0)], "E", 1, 0, BasketConfig(True, 100, NEVER, 0))
+        u.basket(40, [("A", 2, True, 0), ("S", 3, False, 1)], "E", 5, 0, BasketConfig(True, 100, NEVER, 0),
+                 fx={1: "EUR"})
+        u.basket(41, [("S", 1, False, 3)], "E", 1, 0, BasketConfig(True, 100, NEVER, 0), fx={3: "EUR"})
+        u.basket(42, [("K", 1, True, 0)], "E", 1, 0, BasketConfig(True, 100, NEVER, 0))
         prices = {"E": P, "A": P, "S": P, "K": P}
-        for number, plan in u.baskets.items():
-            members = [(name, weight, critical, plan.groups[name]) for name, weight, critical in plan.members]
-            rates = [RATE_ONE] + [EUR] * 7
-            plan.cash = balanced_cash(u, members, plan.cu, prices, rates)
+        rates = [RATE_ONE] + [EUR] * 7
+        for plan in u.baskets.values():
+            members = [member if len(member) > 3 else (*member, 0) for member in plan.members]
+            plan.cash = balanced_cash(members, plan.cu, prices, rates)
         return u
 
     async def fire_round(self, label, expect):

@@ -9,13 +9,15 @@ from ecc_rams import ECC_STATUS, IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, STATU
 from env import cycle_now
 from formats import (KIND_ETF, KIND_FX, KIND_NEVER, KIND_NORMAL, LIST_ENTRY_LAYOUT, LIST_ROWS, RATE_ONE,
                      SCRUB_ENTRIES, SCRUB_ENTRY_LAYOUT, list_row_word, list_word_legal, pack, scrub_word_legal)
-from fxsteps import EUR, GBP, JPY, FxUniverse, GroupEntry, balanced_cash, expected_groups
+from fxsteps import EUR, GBP, JPY, ListRuleUniverse, balanced_cash
+from groups import model_groups
 from memories import list_layout, symbol_layout
-from model import BasketConfig
+from model import BasketConfig, fx_entry
 from model import protection as words
 from regs import (BASKET_INIT, CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, LIST0, LIST1, OP_READ,
                   OP_WRITE, SCRUB_LIST0, SCRUB_LIST1, STATUS_SWAP_ACTIVE, TBL_ERROR)
 from scrubbase import ScrubTest
+from scenario import Universe
 from scrubbing import read_status
 from steps import P
 from test_top_fx import NEVER, SPREAD, FxTest
@@ -27,26 +29,24 @@ REBUILDING_BIT = 121
 def scrub_universe(seed, baskets, shadow):
     """L in dollars, S in euros, M in yen and the ETF E, one per slice, with the FX legs EUR and JPY, in baskets
     0 up; every basket binds EUR and JPY to groups of its own."""
-    u = FxUniverse(seed=seed, gap_hold=400)
+    u = Universe(seed=seed, gap_hold=400)
     rng = u.rng
     u.instrument("L", 0, 0, slice_index=0)
     u.instrument("S", 1, 0, slice_index=1)
     u.instrument("M", 1, 1, slice_index=2)
     u.instrument("E", 0, 1, slice_index=3)
-    u.instrument("EUR", 0, 2, slice_index=1, reference=EUR)
-    u.instrument("JPY", 1, 2, slice_index=2, reference=JPY)
+    u.fx_leg("EUR", 0, 2, slice_index=1, reference=EUR)
+    u.fx_leg("JPY", 1, 2, slice_index=2, reference=JPY)
     for number in range(baskets):
         euro, yen = rng.sample(range(1, 8), 2)
         members = [("L", rng.randint(1, 40_000), True, 0),
                    ("S", rng.choice([-1, 1]) * rng.randint(1, 40_000), True, euro),
                    ("M", -rng.randint(1, 40_000), False, yen)]
-        members1 = None
+        plan = u.basket(number, members, "E", rng.randint(1, 90), 10 ** 9, BasketConfig(True, NEVER, NEVER, 0),
+                        fx={euro: "EUR", yen: "JPY"})
         if shadow:
-            members1 = [(name, weight + rng.randint(-99, 99), critical, group)
-                        for name, weight, critical, group in members]
-        plan = u.fx_basket(number, members, "E", rng.randint(1, 90), 10 ** 9, BasketConfig(True, NEVER, NEVER, 0),
-                           {euro: "EUR", yen: "JPY"}, members1=members1)
-        if shadow:
+            plan.members1 = [(name, weight + rng.randint(-99, 99), critical, group)
+                             for name, weight, critical, group in members]
             plan.cash1 = 10 ** 9 + rng.randint(-10 ** 6, 10 ** 6)
             plan.cu1 = plan.cu + 1
     return u
@@ -177,19 +177,19 @@ class FxEntryUncorrectableTest(FxEccTest):
     the inhibit, and after the rewrite and the clear the scrubber rebuilds both baskets, which then fire again."""
 
     def build(self):
-        u = FxUniverse(seed=93, gap_hold=400)
+        u = Universe(seed=93, gap_hold=400)
         u.instrument("D", 1, 5, slice_index=2)
-        u.instrument("EUR", 0, 3, slice_index=2, reference=EUR)
+        u.fx_leg("EUR", 0, 3, slice_index=2, reference=EUR)
         u.instrument("E", 0, 1, slice_index=3)
         u.instrument("A", 0, 2, slice_index=0)
         u.instrument("S", 1, 0, slice_index=1)
         prices = {"E": P, "A": P, "S": P, "D": P}
         rates = [RATE_ONE] + [EUR] * 7
-        u.fx_basket(49, [("D", 5, False, 0)], "E", 5)
+        u.basket(49, [("D", 5, False, 0)], "E", 5)
         for number, members, group in ((50, [("A", 2, True, 0), ("S", 3, True, 1)], 1),
                                        (51, [("S", -4, True, 5), ("A", 9, False, 0)], 5)):
-            cash = balanced_cash(u, members, 5, prices, rates)
-            u.fx_basket(number, members, "E", 5, cash, BasketConfig(True, 100, NEVER, 0), {group: "EUR"})
+            cash = balanced_cash(members, 5, prices, rates)
+            u.basket(number, members, "E", 5, cash, BasketConfig(True, 100, NEVER, 0), fx={group: "EUR"})
         return u
 
     def target(self):
@@ -218,16 +218,15 @@ class FxEntryUncorrectableTest(FxEccTest):
         await self.inject(LIST0, 3, 20)
         await self.rewrite()
         assert await self.injection_used(), "ECC_INJECT still armed after the list write"
-        _, kept = expected_groups(self.model.tables, 50)
+        kept = model_groups(self.model, 50)[1]
+        self.cleared = {50}
         await self.rate("EUR", EUR + 40_000)
         await self.quiesce()
         await self.expect_ecc("FX entry lost")
-        got_values, got_rates = await self.read_group(50, 1)
-        assert got_rates == kept[1], f"basket 50 group 1 rates {got_rates} after its FX entry was lost, " \
-                                     f"expected the old rates {kept[1]}"
-        errors = await self.check_groups([51])
-        assert not errors, f"basket 51 after the EUR quote: {errors[0]}"
-        self.say(f"basket 50 kept the rates {kept[1]}, basket 51 took the new ones")
+        assert model_groups(self.model, 50)[1] == kept, "the model updated the basket of the lost entry"
+        errors = await self.check_fx_groups([50, 51])
+        assert not errors, f"after the EUR quote over the lost entry: {errors[0]}"
+        self.say(f"basket 50 kept the rates {kept['rate_bid']}/{kept['rate_ask']}, basket 51 took the new ones")
 
         # Every basket is held by the inhibit, so a rise of A that meets basket 50's condition is blocked
         before = len(self.model.triggers)
@@ -239,8 +238,9 @@ class FxEntryUncorrectableTest(FxEccTest):
 
         # Rewrite the row, clear the status and let the scrubber rebuild
         await self.rewrite()
-        await self.clear_and_rebuild((50, 51))
-        await self.fx_point("rebuilt", [50, 51])
+        await self.clear_and_rebuild((49, 50, 51))
+        self.cleared = set()
+        await self.fx_point("rebuilt", [49, 50, 51])
         before = len(self.model.triggers)
         await self.rate("EUR", EUR + 60_000)
         await self.quote("A", P + 30_000, P + 30_020)
@@ -259,20 +259,20 @@ class FxListRuleTest(ScrubTest, FxTest):
     cycle_budget = 900_000
 
     def build(self):
-        u = FxUniverse(seed=95, gap_hold=400)
+        u = ListRuleUniverse(seed=95, gap_hold=400)
         u.instrument("E", 0, 1, slice_index=3)
         u.instrument("A", 0, 2, slice_index=0)
         u.instrument("S", 1, 0, slice_index=1)
         u.instrument("T", 1, 1, slice_index=2)
-        u.instrument("EUR", 0, 3, slice_index=1, reference=EUR)
-        u.instrument("GBP", 0, 4, slice_index=0, reference=GBP)
-        u.instrument("JPY", 1, 3, slice_index=3, reference=JPY)
+        u.fx_leg("EUR", 0, 3, slice_index=1, reference=EUR)
+        u.fx_leg("GBP", 0, 4, slice_index=0, reference=GBP)
+        u.fx_leg("JPY", 1, 3, slice_index=3, reference=JPY)
         config = BasketConfig(True, NEVER, NEVER, 0)
         members = [("A", 3, True, 0), ("S", -7, True, 1), ("T", 11, False, 2)]
         for number in (60, 61, 62):
-            u.fx_basket(number, members, "E", 4, 5 * P, config, {1: "EUR", 2: "JPY"})
-        u.baskets[61].scrub_fx = {2: "JPY"}
-        u.baskets[62].scrub_extra = [("GBP", GroupEntry(62, 0, True, False, 1, True))]
+            u.basket(number, members, "E", 4, 5 * P, config, fx={1: "EUR", 2: "JPY"})
+        u.baskets[61].scrub_drop = {1}
+        u.baskets[62].scrub_extra = [("GBP", fx_entry(62, 1))]
         return u
 
     async def clear_rows(self):
@@ -282,14 +282,18 @@ class FxListRuleTest(ScrubTest, FxTest):
             basket = self.model.tables.baskets[number]
             await host.init_basket(number, basket.cash, basket.bad_critical)
             self.model.initialize(number, basket.cash, basket.bad_critical)
+        self.cleared = {60, 61, 62}
 
     async def check_cleared(self, numbers):
+        """The groups still hold the host row write: cash in the dollar group, every other value and rate 0."""
         for number in numbers:
             cash = self.model.tables.baskets[number].cash
-            for group in range(8):
-                values, rates = await self.read_group(number, group)
-                want = ([cash, cash], [RATE_ONE, RATE_ONE]) if group == 0 else ([0, 0], [0, 0])
-                assert (values, rates) == want, f"basket {number} group {group}: {values} {rates}, expected {want}"
+            groups = model_groups(self.model, number)
+            assert all(not any(group.values()) for group in groups[1:]) and \
+                (groups[0]["value_bid"], groups[0]["value_ask"]) == (cash, cash), \
+                f"the model's basket {number} is not as its row write left it: {groups}"
+        errors = await self.check_fx_groups(numbers)
+        assert not errors, f"{len(errors)} errors, first: {errors[0]}"
         self.say(f"baskets {numbers} still hold the host row write")
 
     async def run_passes(self, until, label):
@@ -322,15 +326,16 @@ class FxListRuleTest(ScrubTest, FxTest):
         assert counts["CORRECT"] == 1 and counts["RETRY"] == 0 and counts["ORDER"] == 0, \
             f"only basket 60 may be corrected: {counts}"
         self.model.resync(60)
+        self.cleared = {61, 62}
         await self.check_cleared([61, 62])
         await self.fx_point("basket 60 corrected", [60])
 
         # Rewrite the two lists past the used entries, whole
         host = self.env.host
-        u.baskets[61].scrub_fx = dict(u.baskets[61].fx)
+        index = max(word.first + word.count for word in u.scrub_tables().baskets[0].values())
+        u.baskets[61].scrub_drop = set()
         u.baskets[62].scrub_extra = []
         scrub = u.scrub_tables()
-        index = max(word.first + word.count for word in scrub.baskets[0].values())
         for number in (61, 62):
             word = scrub.baskets[0][number]
             entries = scrub.entries(0, number)
@@ -345,6 +350,7 @@ class FxListRuleTest(ScrubTest, FxTest):
         assert counts["FX_LIST"] == fx_list, f"FX_LIST counted after the rewrite: {counts}"
         for number in (61, 62):
             self.model.resync(number)
+        self.cleared = set()
         await self.fx_point("lists rewritten and corrected")
 
 
@@ -354,11 +360,11 @@ class FxTableRefusalTest(FxTest):
     entry 1 of a row, are refused with ERROR and write nothing; the legal ones next to them are taken."""
 
     def build(self):
-        u = FxUniverse(seed=97, gap_hold=400)
+        u = Universe(seed=97, gap_hold=400)
         u.instrument("E", 0, 1)
         u.instrument("S", 1, 0)
-        u.instrument("EUR", 0, 3, reference=EUR)
-        u.fx_basket(70, [("S", 4, True, 2)], "E", 4, 0, BasketConfig(True, 100, 100, 0), {2: "EUR"})
+        u.fx_leg("EUR", 0, 3, reference=EUR)
+        u.basket(70, [("S", 4, True, 2)], "E", 4, 0, BasketConfig(True, 100, 100, 0), fx={2: "EUR"})
         return u
 
     def list_cases(self):
