@@ -2,6 +2,7 @@
 
 from cocotb.triggers import ClockCycles
 
+from env import cycle_now
 from formats import RATE_ONE
 from groups import check_nav_message, fx_baskets, model_groups, model_values, rate
 from model import ScrubTables, sorted_entries
@@ -12,6 +13,9 @@ from scenario import Universe
 EUR = rate("1.08345")
 JPY = rate("0.0067")
 GBP = rate("1.2651")
+
+# Two rounds of the publisher at 8 background reads a basket, with room for a busy background port
+PUBLISH_WAIT = 2 * 1024 * 64
 
 
 def balanced_cash(members, cu, prices, rates):
@@ -64,10 +68,14 @@ class FxSteps:
         start = len(board.nav_messages)
         ctrl = await host.read("CTRL")
         await host.write("CTRL", ctrl | CTRL_PUBLISH_ENABLE)
-        for _ in range(64):
+
+        # Wait for up to two rounds of the 1,024 baskets, because the publisher goes on from where it stopped
+        began = cycle_now()
+        while cycle_now() - began < PUBLISH_WAIT:
             if {m.basket for m in board.nav_messages[start:]} >= set(numbers):
                 break
             await ClockCycles(self.dut.clk, 256)
+            self.watchdog.progress()
         await host.write("CTRL", ctrl)
         await ClockCycles(self.dut.clk, 64)
         latest = {m.basket: m for m in board.nav_messages[start:]}
@@ -77,8 +85,14 @@ class FxSteps:
                 errors.append(f"no NAV message for basket {number}")
             else:
                 errors += check_nav_message(latest[number], self.model, number)
-        self.say(f"NAV messages checked for {len(numbers)} baskets, {len(errors)} wrong")
+        self.say(f"NAV messages checked for {len(numbers)} baskets after {cycle_now() - began} cycles, "
+                 f"{len(errors)} wrong")
         return errors
+
+    async def check_nav_stream(self):
+        """The final NAV check, with the wait of check_nav_of: the shared check waits for less than one round."""
+        numbers = sorted(self.universe.baskets) if self.baskets_to_check is None else self.baskets_to_check
+        return await self.check_nav_of(numbers)
 
     def invariant_errors(self, numbers):
         """The model's running groups must equal the dot product of the committed legs at a drained point."""

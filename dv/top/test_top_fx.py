@@ -350,8 +350,8 @@ class FxKillWithWaitingTickTest(FxTest):
 
 @pyuvm.test()
 class FxLegNotFreshTest(FxTest):
-    """The FX leg of basket 40 halted, stale and suspect in turn: its FX entry counts bad-critical and no
-    basket that holds it fires, and it fires again once the leg is fresh."""
+    """The FX leg of baskets 40 and 41 halted, rejected, stale and suspect in turn: its FX entry counts bad-critical
+    and no basket that holds it fires, and they fire again once the leg is fresh."""
 
     cycle_budget = 900_000
     idle_budget = 120_000
@@ -402,6 +402,13 @@ class FxLegNotFreshTest(FxTest):
         await self.fire_round("EUR halted", {42})
         await self.tick(u.resume("EUR"), "EUR")
         await self.fire_round("EUR resumed", {40, 41, 42})
+
+        # Rejected: a crossed quote
+        await self.quote("EUR", EUR + 10, EUR - 10)
+        assert self.model.tables.legs[self.key("EUR")].rejected, "the model took the crossed quote"
+        await self.fire_round("EUR rejected", {42})
+        await self.rate("EUR", EUR)
+        await self.fire_round("EUR quoted after the rejection", {40, 41, 42})
 
         # Stale: the limit goes on only now, so the leg cannot go stale before it has a price
         item = u.instruments["EUR"]
