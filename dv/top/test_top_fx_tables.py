@@ -2,8 +2,12 @@
 
 import random
 
+import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from bank_types import UPD
+from bench import bit
 
 from ecc_rams import ECC_STATUS, IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECTABLE, STATUS_UNCORRECTABLE, ProtectionChecks
 from env import cycle_now
@@ -24,6 +28,41 @@ from test_top_fx import NEVER, SPREAD, FxTest
 
 SCRUB_WAIT = 300_000
 REBUILDING_BIT = 121
+BANKS = 8
+
+
+class FxUpdateMonitor:
+    """The FX updates that the banks take, each with the basket and whether it carries a pass mark."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.ports = [dut.bank_upd[bank] for bank in range(BANKS)]
+        assert len(self.ports[0].data) == UPD.width, f"bank update port {len(self.ports[0].data)} bits wide, " \
+                                                     f"layout {UPD.width}"
+        self.updates = []
+        self.task = None
+
+    def start(self):
+        self.updates.clear()
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task:
+            self.task.cancel()
+            self.task = None
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            for port in self.ports:
+                if bit(port.valid) and bit(port.ready):
+                    fields = UPD.unpack(int(port.data.value))
+                    if fields["entry"] == KIND_FX:
+                        self.updates.append((fields["basket"], fields["group"], bool(fields["mark"]["valid"])))
+
+    def marked(self):
+        return sum(1 for _, _, mark in self.updates if mark)
 
 
 def scrub_universe(seed, baskets, shadow):
@@ -81,6 +120,8 @@ class FxTickDuringScrubTest(ScrubTest, FxTest):
 
     async def ticks_in_passes(self, rng):
         host = self.env.host
+        monitor = FxUpdateMonitor(self.dut)
+        monitor.start()
         for offset in self.offsets:
             first, _, _ = await read_status(host)
             status = await self.wait_status(lambda b, is_open, _: is_open and b != first and b < self.baskets,
@@ -92,6 +133,9 @@ class FxTickDuringScrubTest(ScrubTest, FxTest):
             await self.quote(name, mid, mid + SPREAD, settle=0)
             self.say(f"offset {offset}: {name} {mid} sent in the pass of basket {status[0]}")
         await self.quiesce()
+        monitor.stop()
+        self.say(f"{len(monitor.updates)} FX updates at the banks, {monitor.marked()} of them marked for a pass")
+        assert monitor.marked(), "no FX update carried a pass mark, so no pass took FX rates into its capture row"
         counts = await self.scrub_counts_clean("FX quotes during passes")
         assert counts["PASS"] > 0, f"no pass counted: {counts}"
         await self.fx_point("FX quotes during passes")
