@@ -89,11 +89,6 @@ class FxSteps:
                  f"{len(errors)} wrong")
         return errors
 
-    async def check_nav_stream(self):
-        """The final NAV check, with the wait of check_nav_of: the shared check waits for less than one round."""
-        numbers = sorted(self.universe.baskets) if self.baskets_to_check is None else self.baskets_to_check
-        return await self.check_nav_of(numbers)
-
     def invariant_errors(self, numbers):
         """The model's running groups must equal the dot product of the committed legs at a drained point."""
         errors = []

@@ -135,7 +135,10 @@ class FxTickDuringScrubTest(ScrubTest, FxTest):
         await self.quiesce()
         monitor.stop()
         self.say(f"{len(monitor.updates)} FX updates at the banks, {monitor.marked()} of them marked for a pass")
-        assert monitor.marked(), "no FX update carried a pass mark, so no pass took FX rates into its capture row"
+        # A walk passes its mark to every update, so unmarked updates come from walks that the open pass had not
+        # yet read the FX leg for
+        assert 0 < monitor.marked() < len(monitor.updates), \
+            "the FX quotes did not meet both a pass that had read the FX leg and one that had not"
         counts = await self.scrub_counts_clean("FX quotes during passes")
         assert counts["PASS"] > 0, f"no pass counted: {counts}"
         await self.fx_point("FX quotes during passes")
