@@ -1,0 +1,215 @@
+# Top-level tests, traffic with foreign legs and FX legs
+
+import random
+
+import pyuvm
+
+from bench import TopTest
+from fxbook import EURUSD, GBPUSD, RATE_ONE, USDJPY_AS_JPY, bind, foreign, group_values
+from model import BasketConfig
+from scenario import Universe
+from steps import P, Steps
+from test_top_traffic import RandomProbeTest
+from traffic import RandomTraffic
+
+CURRENCIES = {"X1": EURUSD, "X2": USDJPY_AS_JPY, "X3": GBPUSD}
+
+
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
+@pyuvm.test()
+class FxThroughZeroTest(TopTest, Steps):
+    """Foreign groups of long and short legs whose values cross zero at most steps, one frame at a time, with the
+    baskets compared exactly at drained points and every trigger compared with the model."""
+
+    seed = 711
+    steps = 240
+    compare_every = 40
+    cycle_budget = 1_200_000
+    idle_budget = 60_000
+
+    def build(self):
+        u = Universe(seed=self.seed)
+        rng = self.rng
+        u.instrument("E", 0, 4)
+        for name in CURRENCIES:
+            u.instrument(name, 0, 5, reference=CURRENCIES[name], band=1 << 30)
+        self.pairs = {}
+        for index, name in enumerate(CURRENCIES):
+            long_leg, short_leg = f"A{index + 1}", f"B{index + 1}"
+            u.instrument(long_leg, index % 2, index)
+            u.instrument(short_leg, (index + 1) % 2, index)
+            self.pairs[name] = (long_leg, short_leg)
+        u.instrument("D0", 1, 3)
+        u.instrument("D1", 0, 3)
+
+        # Each basket binds its currencies to groups of its own choice
+        self.plans = {}
+        for number in rng.sample(range(1024), 12):
+            plan = u.basket(number, [("D0", rng.randint(1, 500), False), ("D1", -rng.randint(1, 500), False)],
+                            "E", rng.randint(1, 40), 10 ** 9 + rng.randint(0, 10 ** 6), BasketConfig(True, 0, 0, 0))
+            currencies = rng.sample(sorted(CURRENCIES), rng.randint(1, 3))
+            for name, group in zip(currencies, rng.sample(range(1, 8), len(currencies))):
+                long_leg, short_leg = self.pairs[name]
+                weight = rng.randint(100, 5_000)
+                foreign(plan, long_leg, weight, group, critical=rng.random() < 0.5)
+                foreign(plan, short_leg, -weight - rng.randint(0, 3), group)
+                bind(plan, group, name)
+            self.plans[number] = plan
+        return u
+
+    def thresholds(self):
+        """Thresholds that put each condition near its edge when every foreign group stands at zero."""
+        configs = {}
+        for number, plan in self.plans.items():
+            cash = plan.cash + sum(weight * P for name, weight, *_ in plan.members if name.startswith("D"))
+            buy = cash - plan.cu * (P + 50) + self.rng.randint(-2_000, 2_000)
+            sell = plan.cu * (P - 50) - cash + self.rng.randint(-2_000, 2_000)
+            configs[number] = BasketConfig(True, buy, sell, 0)
+        return configs
+
+    async def scenario(self):
+        self.rng = random.Random(self.seed)
+        u = self.universe = self.build()
+        for number, config in self.thresholds().items():
+            u.baskets[number].config = config
+        u.build_tables()
+        await self.bring_up(u)
+
+        # Open every leg at its middle price
+        await self.frame([u.quote("E", P - 50, P + 50)])
+        for name, rate in CURRENCIES.items():
+            await self.send_record(name, u.quote(name, rate, rate + 2_000))
+        for name in ("A1", "B1", "A2", "B2", "A3", "B3", "D0", "D1"):
+            await self.send_record(name, u.quote(name, P, P + 100))
+
+        signs = {}
+        crossings = 0
+        names = [n for pair in self.pairs.values() for n in pair] + list(CURRENCIES) + ["D0", "D1"]
+        halted = None
+        for step in range(self.steps):
+            name = self.rng.choice(names)
+            roll = self.rng.random()
+            if halted is not None:
+                name, record, halted = halted, u.resume(halted), None
+            elif roll < 0.04:
+                record, halted = u.halt(name), name
+            elif name in CURRENCIES:
+                rate = CURRENCIES[name] + self.rng.randint(-300_000, 300_000)
+                record = u.quote(name, rate, rate + self.rng.randint(0, 40_000))
+            else:
+                mid = P + self.rng.randint(-400, 400)
+                record = u.quote(name, mid, mid + self.rng.randint(0, 200))
+            await self.send_record(name, record)
+
+            # Count sign changes of every foreign group's values, from the committed prices
+            for number, plan in self.plans.items():
+                for group, (bid, ask) in group_values(self.model.tables, u, plan).items():
+                    if group == 0:
+                        continue
+                    now = (sign(bid), sign(ask))
+                    before = signs.get((number, group))
+                    if before is not None:
+                        crossings += (now[0] != before[0]) + (now[1] != before[1])
+                    signs[(number, group)] = now
+            if (step + 1) % self.compare_every == 0:
+                await self.quiesce(600)
+                errors = await self.check_baskets()
+                assert not errors, f"step {step + 1}: {len(errors)} errors, first: {errors[0]}"
+        fired = len(self.triggers())
+        self.say(f"{crossings} sign changes of foreign group values over {self.steps} steps, {fired} triggers")
+        assert crossings >= self.steps // 2, f"only {crossings} sign changes"
+        assert fired >= 10, f"only {fired} triggers"
+
+    async def send_record(self, name, record):
+        venue = self.universe.instruments[name].venue
+        await self.frame([record], lanes=(2 * venue,))
+
+
+class FxTraffic(RandomTraffic):
+    """Random traffic with FX legs on both venues, each basket's members spread over foreign groups."""
+
+    def __init__(self, test, seed, fx_share=0.6, **kwargs):
+        self.fx_share = fx_share
+        self.fx_rng = random.Random(seed * 7919 + 3)
+        super().__init__(test, seed, **kwargs)
+
+    def _build(self, legs_per_channel, baskets, shadow):
+        super()._build(legs_per_channel, baskets, shadow)
+        u, rng = self.universe, self.fx_rng
+        self.fx_legs = []
+        for index, rate in enumerate((EURUSD, USDJPY_AS_JPY, GBPUSD, 91_234_567, 15_432_100, 6_789_012)):
+            venue = index % 2
+            name = f"FX{index}"
+            mid = rate + rng.randint(-50_000, 50_000)
+            u.instrument(name, venue, 5, reference=mid, band=200_000)
+            self.price[name] = mid
+            self.legs[venue].append(name)
+            self.fx_legs.append(name)
+
+        # Move members into foreign groups, each bound to one FX leg of the basket's own choice
+        for plan in u.baskets.values():
+            if rng.random() > self.fx_share:
+                continue
+            count = rng.randint(1, 4)
+            bound = dict(zip(rng.sample(range(1, 8), count), rng.sample(self.fx_legs, count)))
+            members = []
+            for name, weight, critical in plan.members:
+                if rng.random() < 0.6:
+                    group = rng.choice(sorted(bound))
+                    members.append((name, weight, critical, group))
+                else:
+                    members.append((name, weight, critical))
+            plan.members = members
+            for group, name in bound.items():
+                bind(plan, group, name)
+            dollars = sum(w * self.effective(m[0]) * (self.price[bound[m[3]]] if len(m) > 3 else RATE_ONE)
+                          for m in members for w in (m[1],))
+            plan.cash = plan.cu * self.effective(plan.etf) - dollars // RATE_ONE
+
+
+@pyuvm.test()
+class FxRandomProbeTest(RandomProbeTest):
+    """Random traffic with foreign legs and FX legs among the legs; at each drained point every enabled basket is
+    re-armed and fired once, and every basket is compared with the model."""
+
+    seed = 641
+    rounds = 2
+    events = 120
+
+    async def scenario(self):
+        traffic = self.traffic = FxTraffic(self, self.seed, gaps=self.gaps, baskets=self.baskets)
+        u = self.universe = traffic.universe
+        foreign_members = sum(1 for plan in u.baskets.values() for member in plan.members if len(member) > 3)
+        self.say(f"{len(traffic.fx_legs)} FX legs, {foreign_members} foreign entries in {len(u.baskets)} baskets")
+        await self.bring_up(u)
+        await traffic.open()
+        for round_index in range(self.rounds):
+            await traffic.run(self.events)
+            await self.quiesce()
+            await self.probe(round_index)
+            errors = await self.check_baskets()
+            assert not errors, f"round {round_index}: {len(errors)} errors, first: {errors[0]}"
+
+
+@pyuvm.test()
+class FxRandomProbeSlowStreamTest(FxRandomProbeTest):
+    """The same without gaps under a trigger stream that is ready one cycle in four."""
+
+    seed = 642
+    gaps = False
+    trigger_ready = 25
+    events = 100
+
+
+@pyuvm.test()
+class FxRandomProbeGapsTest(FxRandomProbeTest):
+    """Random traffic with gaps on another seed and universe size."""
+
+    seed = 643
+    trigger_ready = 50
+    rounds = 1
+    events = 100
+    baskets = 64
