@@ -24,8 +24,11 @@ class FxLatencyTest(TopTest, Steps):
     async def scenario(self):
         u = self.universe = Universe(seed=3)
         pair(u, 0, weight=10, cu=10, coverage=10)
-        fx_pair(u, 1, "F", "X", group=1)
-        fx_pair(u, 2, "G", "Y", group=5)
+        pair(u, 1, weight=10, cu=10, coverage=10)
+        fx_pair(u, 2, "F", "X", group=1)
+        fx_pair(u, 3, "F", "X", group=1)
+        fx_pair(u, 4, "G", "Y", group=5)
+        fx_pair(u, 5, "G", "Y", group=2)
         await self.bring_up(u)
 
         # Open every leg below its basket's buy condition
@@ -38,14 +41,14 @@ class FxLatencyTest(TopTest, Steps):
         await self.frame([u.quote("Y", low, low + 500)])
         high = firing_rate(10, P, 10, P + 50, 1)
         assert high < RATE_ONE + 20_000, f"Y must reach {high} to fire"
-        self.say(f"Y fires basket 2 from bid rate {high}")
+        self.say(f"Y fires baskets 4 and 5 from bid rate {high}")
 
         legs = {
             "dollar leg L": (0, lambda step: u.quote("L", P + 200 + step, P + 300 + step),
                              lambda: u.quote("L", P, P + 100)),
-            "foreign leg F": (1, lambda step: u.quote("F", P + 200 + step, P + 300 + step),
+            "foreign leg F": (2, lambda step: u.quote("F", P + 200 + step, P + 300 + step),
                               lambda: u.quote("F", P, P + 100)),
-            "FX leg Y": (2, lambda step: u.quote("Y", high + 1000 + step, high + 1500 + step),
+            "FX leg Y": (4, lambda step: u.quote("Y", high + 1000 + step, high + 1500 + step),
                          lambda: u.quote("Y", low, low + 500)),
         }
         worst = {}

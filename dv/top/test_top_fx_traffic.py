@@ -165,8 +165,8 @@ class FxTraffic(RandomTraffic):
             plan.members = members
             for group, name in bound.items():
                 bind(plan, group, name)
-            dollars = sum(w * self.effective(m[0]) * (self.price[bound[m[3]]] if len(m) > 3 else RATE_ONE)
-                          for m in members for w in (m[1],))
+            dollars = sum(member[1] * self.effective(member[0])
+                          * (self.price[bound[member[3]]] if len(member) > 3 else RATE_ONE) for member in members)
             plan.cash = plan.cu * self.effective(plan.etf) - dollars // RATE_ONE
 
 
