@@ -92,3 +92,31 @@ def hot_fx_universe(universe, firing=range(1024), group=1):
     return universe
 
 
+
+
+async def check_groups(test, numbers, groups=None):
+    """Reads every group of each basket through views 0, 1 and 3 and compares values and rates with the model.
+
+    groups(number) may name the groups to read for a basket, every group by default.
+    """
+    errors = []
+    for number in numbers:
+        expected = test.model.tables.expected_groups(number)
+        chosen = range(len(expected)) if groups is None else groups(number)
+        for group, view in (await test.env.host.read_groups(number, chosen)).items():
+            want = expected[group]
+            got = {"value_bid": view.nav_bid, "value_ask": view.nav_ask, "rate_bid": view.rate_bid,
+                   "rate_ask": view.rate_ask}
+            for name, value in want.items():
+                if got[name] != value:
+                    errors.append(f"basket {number} group {group} {name}: {got[name]:#x}, expected {value:#x}")
+        test.watchdog.progress()
+    for error in errors[:40]:
+        test.logger.error(error)
+    test.say(f"groups checked for {len(numbers)} baskets, {len(errors)} mismatches")
+    return errors
+
+
+def used_groups(plan):
+    """The dollar group and every group that the basket's members or FX entries name."""
+    return sorted({0} | {member[3] for member in plan.members if len(member) > 3} | set(plan.fx))

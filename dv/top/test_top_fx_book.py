@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 
 from env import cycle_now
 from formats import LIST_ENTRIES, SCRUB_ENTRIES
-from fxbook import EURUSD, GBPUSD, USDJPY_AS_JPY, etf_entry, fx_entry, normal_entry
+from fxbook import EURUSD, GBPUSD, USDJPY_AS_JPY, check_groups, etf_entry, fx_entry, normal_entry
 from model import Basket, BasketConfig, InavModel, Leg, LegConfig, ScrubTables, Tables, sorted_entries
 from regs import CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, STATUS_SWAP_ACTIVE
 from scenario import Universe
@@ -264,6 +264,7 @@ class FullBookTest(ScrubTest):
 
     async def compare(self, label):
         errors = await self.check_baskets(list(self.sample))
+        errors += await check_groups(self, list(self.sample))
         errors += await self.check_nav_stream()
         assert not errors, f"{label}: {len(errors)} errors, first: {errors[0]}"
         self.say(f"{label}: {len(self.sample)} baskets read and every basket's NAV message match the model")

@@ -5,7 +5,7 @@ import random
 import pyuvm
 
 from bench import TopTest
-from fxbook import EURUSD, GBPUSD, RATE_ONE, USDJPY_AS_JPY, bind, foreign, group_values
+from fxbook import EURUSD, GBPUSD, RATE_ONE, USDJPY_AS_JPY, bind, check_groups, foreign, group_values, used_groups
 from model import BasketConfig
 from scenario import Universe
 from steps import P, Steps
@@ -117,6 +117,7 @@ class FxThroughZeroTest(TopTest, Steps):
             if (step + 1) % self.compare_every == 0:
                 await self.quiesce(600)
                 errors = await self.check_baskets()
+                errors += await check_groups(self, sorted(self.plans))
                 assert not errors, f"step {step + 1}: {len(errors)} errors, first: {errors[0]}"
         fired = len(self.triggers())
         self.say(f"{crossings} sign changes of foreign group values over {self.steps} steps, {fired} triggers")
@@ -191,6 +192,7 @@ class FxRandomProbeTest(RandomProbeTest):
             await self.quiesce()
             await self.probe(round_index)
             errors = await self.check_baskets()
+            errors += await check_groups(self, sorted(u.baskets), lambda number: used_groups(u.baskets[number]))
             assert not errors, f"round {round_index}: {len(errors)} errors, first: {errors[0]}"
 
 
