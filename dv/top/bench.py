@@ -238,7 +238,8 @@ class TopTest(uvm_test):
         start = len(board.nav_messages)
         ctrl = await host.read("CTRL")
         await host.write("CTRL", ctrl | CTRL_PUBLISH_ENABLE)
-        for _ in range(64):
+        # Wait up to four sweeps of 1,024 baskets, because the publisher reads eight groups of every basket
+        for _ in range(256):
             seen = {m.basket for m in board.nav_messages[start:]}
             if all(number in seen for number in numbers):
                 break

@@ -265,7 +265,8 @@ class FullBookTest(ScrubTest):
     async def compare(self, label):
         errors = await self.check_baskets(list(self.sample))
         errors += await check_groups(self, list(self.sample))
+        chosen, self.baskets_to_check = self.baskets_to_check, list(range(BASKETS))
         errors += await self.check_nav_stream()
+        self.baskets_to_check = chosen
         assert not errors, f"{label}: {len(errors)} errors, first: {errors[0]}"
         self.say(f"{label}: {len(self.sample)} baskets read and every basket's NAV message match the model")
-
