@@ -215,3 +215,78 @@ class FxRandomProbeGapsTest(FxRandomProbeTest):
     rounds = 1
     events = 100
     baskets = 64
+
+
+def carry_walk(first, second, zeros):
+    """The carry-save pair that a 3:2 merge of first, second and then zeros zero addends leaves from (0, 0)."""
+    mask = (1 << 80) - 1
+    total_sum, carry = 0, 0
+    for addend in [first, second] + [0] * zeros:
+        addend &= mask
+        total_sum, carry = (total_sum ^ carry ^ addend, ((total_sum & carry | total_sum & addend | carry & addend)
+                                                         << 1) & mask)
+    return total_sum, carry
+
+
+@pyuvm.test()
+class FxCarryWalkTest(TopTest, Steps):
+    """The review's carry walk through the ports: a foreign group's ask value takes -1 and +1 from the first quotes
+    of a short and a long leg, then updates that add 0 to it until its pair would be s = c = 0x8000..0; the sell
+    side must not fire. The same on the bid value of another basket, whose buy side holds at 0 and must fire once."""
+
+    zeros = 78
+    cycle_budget = 600_000
+
+    def build(self):
+        u = Universe(seed=721)
+        u.instrument("E", 0, 4)
+        u.instrument("X", 0, 5, reference=EURUSD, band=1 << 30)
+        for name, channel in (("M", 0), ("N", 1), ("M2", 2), ("N2", 3)):
+            u.instrument(name, 1, channel, band=1 << 30)
+        cash = 10 ** 6
+        sell_quiet = BasketConfig(True, 1 << 62, P - cash + 1000, 0)
+        buy_holds = BasketConfig(True, cash - (P + 50) - 1000, 1 << 62, 0)
+        u.basket(0, [("M", -1, False, 1), ("N", 1, False, 1)], "E", 1, cash, sell_quiet, fx={1: "X"})
+        u.basket(1, [("N2", -1, False, 6), ("M2", 1, False, 6)], "E", 1, cash, buy_holds, fx={6: "X"})
+        return u
+
+    async def scenario(self):
+        u = self.universe = self.build()
+        await self.bring_up(u)
+        self.settle_cycles = 200
+        await self.frame([u.quote("E", P, P + 50)])
+        await self.frame([u.quote("X", EURUSD, EURUSD + 9_000)])
+
+        # First quotes: -1 then +1 on basket 0's ask value and on basket 1's bid value
+        await self.frame([u.quote("M", 1, P)], lanes=(2,))
+        await self.frame([u.quote("N", 1, 1)], lanes=(2,))
+        await self.frame([u.quote("N2", 1, 1)], lanes=(2,))
+        await self.frame([u.quote("M2", 1, P)], lanes=(2,))
+
+        # Ask moves of M add 0 to basket 0's ask value, and ask moves of M2 add 0 to basket 1's bid value
+        for step in range(self.zeros):
+            await self.frame([u.quote("M", 1, P + (step + 1) % 2)], lanes=(2,))
+            await self.frame([u.quote("M2", 1, P + (step + 1) % 2)], lanes=(2,))
+        want = carry_walk(-1, 1, self.zeros)
+        ask_view = await self.env.host.read_group(0, 1)
+        bid_view = await self.env.host.read_group(1, 6)
+        self.say(f"basket 0 group 1 ask pair ({ask_view.ask_sum:#x}, {ask_view.ask_carry:#x}), basket 1 group 6 bid "
+                 f"pair ({bid_view.bid_sum:#x}, {bid_view.bid_carry:#x}); a 3:2 merge of each update gives "
+                 f"({want[0]:#x}, {want[1]:#x})")
+
+        # The publisher reads the same pairs
+        chosen, self.baskets_to_check = self.baskets_to_check, [0, 1]
+        errors = await self.check_nav_stream()
+        errors += await self.check_fx_groups([0, 1])
+        self.baskets_to_check = chosen
+        assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+        # A few more updates, then the sides fired must be the model's
+        for step in range(4):
+            await self.frame([u.quote("M", 1, P + step)], lanes=(2,))
+            await self.frame([u.quote("M2", 1, P + step)], lanes=(2,))
+        await self.quiesce()
+        fired = [(m.basket, m.side) for m in self.triggers()]
+        self.say(f"triggers {fired}")
+        assert (0, 1) not in fired, "basket 0 sold on an ask value of 0"
+        assert fired.count((1, 0)) == 1, f"basket 1 bought {fired.count((1, 0))} times"
