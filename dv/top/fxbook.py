@@ -3,7 +3,6 @@
 from model import BasketConfig, Entry
 
 RATE_ONE = 10 ** 8
-FOREIGN_GROUPS = range(1, 8)
 
 # Rates in units of 10^-8 dollar per unit of currency
 EURUSD = 108_345_000
@@ -66,10 +65,6 @@ def fx_pair(universe, number, member, fx, group=1, etf="E", weight=10, cu=10, bu
     foreign(plan, member, weight, group, critical=True)
     bind(plan, group, fx)
     return plan
-
-
-def fx_rate_quote(universe, name, bid, spread=100):
-    return universe.quote(name, bid, bid + spread)
 
 
 def firing_rate(weight, price, cu, etf_ask, buy_threshold):

@@ -9,7 +9,7 @@ from env import cycle_now
 from formats import LIST_ENTRIES, SCRUB_ENTRIES
 from fxbook import EURUSD, GBPUSD, USDJPY_AS_JPY, check_groups, etf_entry, fx_entry, normal_entry
 from model import Basket, BasketConfig, InavModel, Leg, LegConfig, ScrubTables, Tables, sorted_entries
-from regs import CTRL_SCRUB_ENABLE, CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, STATUS_SWAP_ACTIVE
+from regs import CTRL_SWAP_START, CTRL_TRIGGER_ENABLE, STATUS_SWAP_ACTIVE
 from scenario import Universe
 from scrubbase import NEVER, ScrubTest
 from scrubbing import (Preloader, leg_config_word, leg_state_word, list_row_word, quick_insert, read_status,
