@@ -863,10 +863,10 @@ group that the evaluation carries. Every change of a group's values or rates rea
 that group, so this has no effect that the ports show. Each evaluation decides as if every group had been converted
 from the bank's values at the time of its update.
 
-A pass check and a host row write change several groups at once, and send one evaluation for each changed group. All
-but the last of them are refresh evaluations, which update the resolver's copy of their group and then neither fire,
-change arming nor count ``BLOCKED``. A host row write sends a single refresh evaluation of group 0, which also sets
-every other group's copy to 0.
+A pass check can change every group at once, so it sends eight evaluations, one for each group. All but the last of
+them are refresh evaluations, which update the resolver's copy of their group and then neither fire, change arming nor
+count ``BLOCKED``. A host row write sends a single refresh evaluation of group 0, which also sets every other group's
+copy to 0.
 
 A side fires when its condition holds, ``CTRL.TRIGGER_ENABLE`` is set, the basket is enabled and not rebuilding, its
 coverage is at least its coverage threshold, its bad-critical count is 0, the trigger inhibit is off, the purity rule
@@ -1320,8 +1320,8 @@ When ``CTRL.PUBLISH_ENABLE`` is set, the publisher reads the baskets in ascendin
 and sends one 384-bit ``nav_msg_t`` per basket on the NAV stream, starting at most one message every
 ``PUBLISH_INTERVAL`` cycles. With 0 the banks set the rate. Each basket takes eight reads through its bank's
 background port (see Basket rows), one for each group in the order 0 to 7, and the read of group 0 also gives the row's
-coverage and flags. The publisher converts each group by the rule under Resolver, with a multiplier of its own, and
-sends ``Vbid`` and ``Vask``. It keeps at most four reads in flight, so a message takes at least two round trips
+coverage and flags. The publisher converts each group by the rule under Resolver, with a bid and an ask multiplier
+of its own that serve the groups in turn, and sends ``Vbid`` and ``Vask``. It keeps at most four reads in flight, so a message takes at least two round trips
 through the background port. Values include speculative contributions. The eight reads of a basket are not made in
 one cycle, so an update that reaches the basket between them can show in some groups of the message and not in
 others.
