@@ -339,6 +339,60 @@ The plan for futures legs with a basis term was reviewed in the same way before 
        top_futures_lean_ecc::LeanBadBasisWithoutPriceTest, top_futures_lean_ecc::LeanBadBasisWithPriceTest,
        slice::test_basis_ecc_uncorrectable, regs::test_basis_ecc_status
 
+Review of FX legs
+-----------------
+
+The plan for multi-currency baskets with FX legs was reviewed in the same way before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R26
+     - A group's ask value starts at (0, 0). Updates of -1 and +1 leave sum 0xFF..FE and carry 2, and bid-only
+       updates then move the pending carry up until sum and carry are both 0x8000..0, a legal pair for 0. Read as
+       two signed words they add up to -2\ :sup:`80`, so a multiplier fed the pair makes Vask wrong by about
+       2\ :sup:`106.7` and a sell fires.
+     - high
+     - The conversion takes the value that the pair stands for, its sum modulo 2\ :sup:`80` read as signed, and the
+       sign that picks the rate comes from the same resolved value.
+     - resolver_fx::test_fx_carry_patterns, resolver_fx::test_fx_zero_pair_no_sell,
+       resolver::test_pair_patterns, navpub::test_conversion_edges, top_fx_traffic::FxThroughZeroTest,
+       top_fx_traffic::FxCarryWalkTest
+   * - R27
+     - Basket X holds EUR legs in group 1 (FX entry on EURUSD) and a short EUR hedge in group 2 (a second FX entry
+       on EURUSD). A EURUSD tick sends two updates of X, and the evaluation between them sees the new rate in one
+       group and the old one in the other, so Vbid jumps by about $10,000 instead of $500 and the armed side fires.
+     - high
+     - One FX entry per basket and currency. A group converts its net value at the bid or the ask rate by the sign
+       of that value, so long and short legs of one currency share a group and an FX tick changes each basket in
+       one update.
+     - top_fx::ReviewR27Test
+   * - R28
+     - EURUSD is in all 1,024 baskets, each with a long and a short EUR group. The FX leg then has 2,048 entries,
+       which take 1,024 cycles at two a cycle, against the 560 of the hot-leg target.
+     - high
+     - The fix of R27: one FX entry per basket and currency, so an FX leg has at most 1,024 entries.
+     - top_fx_perf::HotFxLegTest
+   * - R29
+     - The latency allowances were not stated against each other. Memory protection was allowed two cycles and FX
+       legs one more, which would add up to 29 against the target of 28.
+     - medium as stated
+     - No design change. Memory protection measured 26 cycles. FX legs may add one cycle (27), and the last cycle
+       is kept for depth-weighted pricing.
+     - top_fx_perf::FxLatencyTest, top::LatencyTest
+   * - R30
+     - ETF and FX entries take list places that the 32,768 weights need. 1,024 baskets with 32,768 weights and one
+       foreign currency each need 34,816 basket-major entries against 32,768, and with seven, 40,960.
+     - medium
+     - Basket-major lists of 40,960 entries per weight set, and leg-major lists of 12,288 entries per slice and set.
+     - top_fx_book::FullBookTest, scrub_fx::test_fx_full_list, fanout::test_list_capacity
+
 Faults found by tests
 ---------------------
 
