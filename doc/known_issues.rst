@@ -142,6 +142,15 @@ Missed targets and checks not run
   coverage there, and the first was split as well (``top_futures_race``, the cases where a basis write races another
   request). ``top`` (602 s natively) was split too, into ``top`` and ``top_load`` (the hot-leg, line-rate, random, reset
   and swap tests). No limit was raised and no test or check changed.
+- ``make coverage`` has not been run complete on the RTL with FX legs. At one job, every unit bench of CI ran under
+  Verilator with coverage, and 8 of the 30 top-level benches (``top_ecc``, ``top_ecc_legs``, ``top_ecc_recovery``,
+  ``top_ecc_stress``, ``top_futures_review``, ``top_traffic``, ``top_traffic_stress`` and ``top_fx_tables``). Each
+  top-level model with coverage took 13 to 18 minutes to build on one slot. Over that data the RTL reached 99.2% of
+  lines and 99.4% of branches, and 416 of 426 cover points were hit with one excluded. The nine points missed are the
+  maximum length, overflow and timeout bins of the frame controller's verdict reasons (``cg_verdict_reason``), which
+  only the top-level benches that did not run can reach, and which the last complete run on the RTL with futures
+  legs hit. Every FX cover point of the fan-out engine, the accumulator bank, the resolver lane and the scrubber was
+  hit by a unit bench.
 - Every port delay refers to the clock pin of one register of the unit, which stands for the neighbour's leaf of
   the same tree. The skew between that leaf and the neighbour's real one is covered only by the clock
   uncertainty (100 ps for setup, 20 ps for hold).
