@@ -362,8 +362,8 @@ The plan for multi-currency baskets with FX legs was reviewed in the same way be
      - The conversion takes the value that the pair stands for, its sum modulo 2\ :sup:`80` read as signed, and the
        sign that picks the rate comes from the same resolved value.
      - resolver_fx::test_fx_carry_patterns, resolver_fx::test_fx_zero_pair_no_sell,
-       resolver::test_pair_patterns, navpub::test_conversion_edges, top_fx_traffic::FxThroughZeroTest,
-       top_fx_traffic::FxCarryWalkTest
+       resolver::test_pair_patterns, navpub::test_conversion_edges, top_fx_zero::FxThroughZeroTest,
+       top_fx_zero::FxCarryWalkTest
    * - R27
      - Basket X holds EUR legs in group 1 (FX entry on EURUSD) and a short EUR hedge in group 2 (a second FX entry
        on EURUSD). A EURUSD tick sends two updates of X, and the evaluation between them sees the new rate in one
