@@ -50,6 +50,15 @@ pnr_flow = echo "pnr: $(1), flow log in $(PNR_DIR)/$(1).log"; mkdir -p $(PNR_DIR
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$(1).log 2>&1 || \
   { tail -n 30 $(PNR_DIR)/$(1).log; exit 1; }; \
   python3 syn/pnr_summary.py $(PNR_DIR)/$(1)
+
+# Setup and hold slack of a routed unit at each corner, from its final database and parasitics
+pnr_corners = echo "pnr-corners: $(1), log in $(PNR_DIR)/$(1)/logs/asap7/$(1)/base/corner_slacks.log"; \
+  rm -f $(PNR_DIR)/$(1)/reports/asap7/$(1)/base/corner_slacks.txt; \
+  $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=1 RUN_SCRIPT=$(ROOT)/syn/corner_slacks.tcl \
+  RUN_LOG_NAME_STEM=corner_slacks run > /dev/null 2>&1 || \
+  { tail -n 20 $(PNR_DIR)/$(1)/logs/asap7/$(1)/base/corner_slacks.log; exit 1; }; \
+  sed 's/^/pnr-corners: /' $(PNR_DIR)/$(1)/reports/asap7/$(1)/base/corner_slacks.txt
 pnr_unit = { $(call synth_unit,$(1),$(call unit_layout_list,$(1))) || echo "pnr: $(1) misses in synthesis"; } && ( $(call pnr_flow,$(1)) )
 
 # Equivalence of the routed netlist with the RTL. The checker refuses inputs in its working folder and paths
@@ -126,7 +135,7 @@ eq_rtl = top=$(call unit_top,$(1)); work=$$(realpath -m $(EQ_DIR)/$(1)_rtl_$(bas
 PNR_UNITS ?= sng_ingress_parser sng_ab_tracker sng_frame_ctl sng_symbol_lookup sng_leg_state sng_fanout sng_xbar \
   sng_accum_bank sng_resolver sng_scrubber sng_nav_pub sng_regs
 
-.PHONY: synth synth-unit pnr pnr-unit eq-unit eq-runs eq-rtl gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
+.PHONY: synth synth-unit pnr pnr-unit pnr-corners eq-unit eq-runs eq-rtl gate-reset $(addprefix pnr-status-,$(PNR_UNITS))
 
 synth:
 	@$(call synth_run,sng_top,$(SYNTH_TOP_LIST),$(SYNTH_DIR)/sng_top)
@@ -139,6 +148,9 @@ pnr-unit:
 
 eq-unit:
 	@$(call eq_unit,$(UNIT))
+
+pnr-corners:
+	@$(call pnr_corners,$(UNIT))
 
 eq-runs:
 	@$(if $(EQ_RENAME_SCOPE),python3 tools/eq_rename_scope.py $(EQ_NET_DIR) $(EQ_REF_DIR) $(EQ_RUN_DIR)-renamed \
