@@ -3,12 +3,12 @@ Physical design
 
 Sunangelo-INAV is synthesized at the slow corner of ASAP7 and laid out in the stock OpenROAD flow at 320 MHz
 (3,125 ps). The whole design is far past 40,000 cells, so it is laid out unit by unit, every unit from one settings
-file (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The A/B tracker and the resolver are laid
-out whole, although each is past 100,000 cells, because the layout takes either in under half an hour on three
-cores. The crossbar is laid out at a reduced size (see Layout). A unit passes when every net is routed, the
-router reports no DRC violation, setup and hold slack are not negative at the slow (WC) and the fast (BC) corner,
-and the equivalence checker proves the routed netlist equal to the unit's RTL. The tools behind each step are
-listed in ``tools/README.rst``.
+file (``syn/config.mk``) and the same constraints (``syn/sng_top.sdc``). The A/B tracker and the resolver are laid out
+whole, although each is past 100,000 cells. The layout takes the tracker under half an hour on three cores, and took
+the resolver as long before currency groups. The crossbar is laid out at a reduced size (see Layout). A unit passes
+when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at the slow (WC)
+and the fast (BC) corner, and the equivalence checker proves the routed netlist equal to the unit's RTL. The tools
+behind each step are listed in ``tools/README.rst``.
 
 Constraints
 -----------
@@ -130,9 +130,9 @@ path from ``rst_n`` (101.1 ps in the register block, 856.3 ps in its layout).
    * - ``sng_xbar``
      - The crossbar and iSLIP scheduler, at a quarter of its side-buffer pool
    * - ``sng_accum_bank``
-     - One accumulator bank, with its rows in register-file macros
+     - One accumulator bank, with its rows and its group memory in register-file macros
    * - ``sng_resolver``
-     - The resolver with its eight lanes and the trigger merge
+     - The resolver with its eight lanes, their product caches and the trigger merge
    * - ``sng_scrubber``
      - The scrubber and weight swap
    * - ``sng_nav_pub``
@@ -143,18 +143,17 @@ path from ``rst_n`` (101.1 ps in the register block, 856.3 ps in its layout).
 A unit that is laid out at a reduced size has a file list of its own in ``syn/units/`` (``UNIT.f``) that sets the
 parameters of its shell. ``make pnr-unit`` and ``make pnr`` synthesize the unit from that list, and
 ``make synth-unit`` still builds it at full size. For the crossbar, ``syn/units/sng_xbar.f`` sets ``SHARED = 40`` and
-``CAP = 16`` (160 and 64 in the design). Its eight ports, the iSLIP scheduler, the output queues and the 257-bit
-updates stay at full size. Each input memory keeps 16 slots of 257 bits, which is over the 4,096-bit limit, so the
+``CAP = 16`` (160 and 64 in the design). Its eight ports, the iSLIP scheduler, the output queues and the 267-bit
+updates stay at full size. Each input memory keeps 16 slots of 267 bits, which is over the 4,096-bit limit, so the
 layout holds the same 40 ``fakeregfile_64x64`` macros as the full crossbar.
 
-The settings are the same for every unit, except that the fan-out engine takes a core utilization of 45% (see
-Results): both corners (``CORNERS = WC BC``, setup and hold timed at each), the four macros as ``ADDITIONAL_LEFS``
-and ``ADDITIONAL_LIBS``, a core utilization of 25% and a placement density of 0.60, a macro halo of 2 um, port pins
-on every track, hold repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``), and macros allowed without GDS cells
-(``GDS_ALLOW_EMPTY = fake.*``). Pins on every second track, the flow's default, left no room for the 6,344 ports of
-the NAV publisher on the edge of its core. The macros need 50 ps of hold on their data pins, and detailed routing can
-take more than 20 ps from a short path after the last hold repair. Without the margin, the scrubber's list tiles
-missed hold by up to 6.5 ps in an earlier layout.
+The settings are the same for every unit: both corners (``CORNERS = WC BC``, setup and hold timed at each), the four
+macros as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a core utilization of 25% and a placement density of 0.60, a
+macro halo of 2 um, port pins on every track, hold repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``), and macros
+allowed without GDS cells (``GDS_ALLOW_EMPTY = fake.*``). Pins on every second track, the flow's default, left no room
+for the 6,344 ports of the NAV publisher on the edge of its core. The macros need 50 ps of hold on their data pins,
+and detailed routing can take more than 20 ps from a short path after the last hold repair. Without the margin, the
+scrubber's list tiles missed hold by up to 6.5 ps in an earlier layout.
 
 The one-read one-write RAM wrapper builds every array from ``fakeregfile_64x64`` tiles. The router left violations
 at the pin edge of every ``fakeregfile_128x64`` in three layouts of the accumulator bank, whatever the placement, and
@@ -164,12 +163,44 @@ tiles in depth (20 macros), the symbol lookup's table 96 tiles and the leg state
 clean. The wrapper also widens a short address to the tile's own, so a memory shallower than its tile drives no
 address pin from an unknown value.
 
-Memory protection and the basis of futures legs widen the stored words, and each still fits the tiles that its memory
-used before. A list row (two code words, 102 bits) and a leg configuration row (the configuration's code word and the
-basis's, 150 bits) each take one column of ``fakeram7_256x256``, a leg state word (175 bits) and a symbol table bucket
-(two places, 170 bits) each take three columns of ``fakeregfile_64x64``, a scrubber list entry (59 bits) one
-``fakeram_256x64`` column and a basket word (102 bits) one ``fakeram7_256x256`` column. No memory needs more tiles
-(see the macro counts under Results).
+Memory protection and the basis of futures legs widened the stored words, and each still fit the tiles that its
+memory used before. A leg configuration row (the configuration's code word and the basis's, 150 bits) takes one column
+of ``fakeram7_256x256``, and a leg state word (175 bits) and a symbol table bucket (two places, 170 bits) each take
+three columns of ``fakeregfile_64x64``.
+
+Currency groups add a group memory to every accumulator bank and a product cache to every resolver lane, and lengthen
+the membership lists of the fan-out engines and the scrubber. The basket row of a bank lost its NAV values, so it
+takes half the tiles it took before. The tile counts below are those of the netlist of ``make synth`` and of the
+unit layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words
+     - Tiles
+   * - Group memory of a bank
+     - 1,024 of 384 bits (128 baskets of 8 groups)
+     - 96 ``fakeregfile_64x64``, 16 deep and 6 wide
+   * - Basket rows of a bank
+     - 128 of 304 bits
+     - 10 ``fakeregfile_64x64``, 2 deep and 5 wide (20 before)
+   * - Product cache of a resolver lane
+     - 128 of 1,792 bits (the converted bid and ask of 8 groups)
+     - 56 ``fakeregfile_64x64``, 2 deep and 28 wide
+   * - Membership list of a fan-out engine, each set
+     - 6,144 rows of 110 bits (two code words)
+     - 24 ``fakeram7_256x256`` in one column (20 before)
+   * - Membership list of the scrubber, each set
+     - 40,960 entries of 64 bits (a 59-bit code word)
+     - 160 ``fakeram_256x64`` (128 before)
+   * - Basket words of the scrubber, each set
+     - 1,024 of 102 bits
+     - 4 ``fakeram7_256x256``
+
+The netlist of ``make synth`` holds 248 ``fakeram7_256x256``, 320 ``fakeram_256x64`` and 2,248
+``fakeregfile_64x64`` in all (216, 256 and 1,112 before currency groups). The layout of a bank holds 106 macros,
+that of a fan-out engine 48, the resolver's 488 and the scrubber's 328.
 
 Each membership list of the scrubber (40,960 entries of 64 bits) is a ``sng_ram_1rw_tree`` of 160
 ``fakeram_256x64`` tiles in 20 groups of 8, so the two lists take 320 tiles and the basket words 8. A request is
@@ -208,8 +239,15 @@ slot states reach it. Their rows below come from ``make pnr PNR_UNITS="sng_leg_s
 for both, side by side) and from ``make pnr-unit UNIT=sng_fanout`` and ``make eq-unit UNIT=sng_fanout`` on that RTL.
 The scrubber and the register block were split into submodules with their ports and behaviour unchanged (see
 Module splits), and their rows come from ``make pnr PNR_UNITS="sng_regs sng_scrubber" PNR_CORES=2`` on the split
-RTL. ``make gate-reset`` and ``make gate-top`` ran on the netlist of ``make synth`` of the current RTL. The other
-units' rows are those of the earlier closure.
+RTL. ``make gate-reset`` and ``make gate-top`` ran on the netlist of ``make synth`` of that RTL. The other units'
+rows are those of the earlier closure.
+
+Currency groups and FX legs changed six units: the fan-out engine, the accumulator bank, the resolver, the scrubber,
+the NAV publisher and the register block. The crossbar's RTL is unchanged, but its updates now carry the entry kind
+and group, so it was laid out again too. The rows of these seven units and the last row of ``make synth`` come from
+the RTL with FX legs (commit 919d722), from ``make pnr PNR_UNITS=UNIT`` with one unit in each run and at most two runs
+side by side, and their slack at each corner from ``make pnr-corners UNIT=UNIT`` after it. The parser, the tracker,
+the frame controller, the symbol lookup and the leg state did not change and were not laid out again.
 
 Synthesis of the full default build, by ``make synth`` at the slow corner (slack by the layout estimate):
 
@@ -246,16 +284,33 @@ Synthesis of the full default build, by ``make synth`` at the slow corner (slack
      - 203,111
      - 1,173,859.8
      - A stage of the update pipeline in bank 0 (``u_bank.p1_op[500]`` to ``p2[127]``)
+   * - ``sng_top`` with FX legs
+     - -19.8 (misses)
+     - 1,414,935
+     - 258,039
+     - 1,623,167.2
+     - The leg state's ``init_done`` output in every slice (``init_q`` to ``init_done``)
 
 The first row is the release 1.0 sign-off and the second an earlier run of ``make synth`` on the RTL with memory
 protection alone. The third row is the closure of futures legs, where a run on nearly the same RTL met by 0.4 ps on a
-path of the leg pipeline. The last row is the run on the current RTL (6 minutes with 4 threads). A run on the same
-RTL before the scrubber and register block were split met by 33.0 ps, on the same bank stage in bank 1 (1,024,262
-cells), and there the leg pipeline's worst path, from its read stage into its write stage, met by 36.3 ps. The
-accumulator bank has not changed since the closure of futures legs, so the bank stage's slack moves between 8.5 ps
-and 33.0 ps from run to run with the rest of the design. The last two rows hold 216 ``fakeram7_256x256``, 256
+path of the leg pipeline. The fourth row is the run on the RTL before currency groups (6 minutes with 4 threads). A
+run on the same RTL before the scrubber and register block were split met by 33.0 ps, on the same bank stage in bank 1
+(1,024,262 cells), and there the leg pipeline's worst path, from its read stage into its write stage, met by 36.3 ps.
+The accumulator bank had not changed since the closure of futures legs, so the bank stage's slack moved between 8.5 ps
+and 33.0 ps from run to run with the rest of the design. The third and fourth rows hold 216 ``fakeram7_256x256``, 256
 ``fakeram_256x64`` and 1,112 ``fakeregfile_64x64``, the same macros as the second, because the basis code word fits
 the leg configuration's column.
+
+The last row is the run on the RTL with FX legs (12 minutes with 4 threads), and it misses by 19.8 ps. The worst
+path that the estimate lists for a module is the leg state's ``init_done`` output, which leaves its register
+``init_q`` at 289.9 ps and is needed at 270.1 ps. Its ``walk_out.data`` (from ``u_walks.rd_q``) and ``ecc.report``
+outputs miss by 9.3 ps and 2.6 ps. The leg state's RTL did not change, so the time at which its outputs are needed
+comes from the logic that reads them in the whole design. The conversion of a resolver lane misses by 14.5 ps from
+``high_sum_q[0]`` to its ``product[111]`` output and by 1.0 ps from ``pair_carry[2]`` to ``low_q[55]``, and the
+timing of the whole design misses by 10 ps on that path in lane 7 (``u_resolver.g_lane[7].u_lane.u_convert_ask``).
+A run on the RTL before the resolver's last change, which resolves half of each product in the conversion's second
+stage (commit c6e63e5, 1,429,131 cells), missed by the same 19.8 ps on the leg state's ``init_done``, and there the
+whole design met by 40 ps. The macros of the last row are listed under Layout.
 
 Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
 has no margin.
@@ -297,47 +352,47 @@ layout estimate):
      - 61,540.3
      - ``ctl.slot_state[13]`` to ``rec_in_ready``
    * - ``sng_fanout``
-     - 5.6
-     - 42,841
-     - 116,408.2
-     - ``u_fanout.row_data_q[84]`` to ``u_fanout.g_port[1].u_port.u_mul_bid.low_high_q[31]``
+     - 8.5
+     - 43,021
+     - 138,552.5
+     - ``u_fanout.row_data_q[5]`` to ``u_fanout.g_port[0].u_port.u_mul_ask.low_high_q[32]``
    * - ``sng_xbar`` at the layout size
-     - 414.1
-     - 40,224
-     - 14,896.8
-     - ``u_xbar.u_pool.count_q[57]`` to ``u_xbar.u_pool.g_input[4].next_q[12]``
+     - 510.7
+     - 40,455
+     - 14,952.3
+     - ``u_xbar.u_pool.count_q[47]`` to ``u_xbar.u_pool.g_input[5].next_q[33]``
    * - ``sng_accum_bank``
-     - 25.0
-     - 20,615
-     - 7,522.7
-     - ``u_bank.p1_op[496]`` to ``u_bank.p2[128]``
+     - 287.9
+     - 42,750
+     - 30,401.1
+     - ``u_bank.p1_op[561]`` to ``u_bank.p2[512]``
    * - ``sng_resolver``
-     - 111.6
-     - 137,825
-     - 49,346.6
-     - ``u_queue.g_ram.stage_valid_q[0]`` to ``head_valid`` in a lane
+     - 1.6
+     - 327,516
+     - 178,775.0
+     - ``value_sum[0]`` to ``pair_sum[79]`` in the conversion of a lane
    * - ``sng_scrubber``
-     - 5.8
-     - 57,385
-     - 206,217.1
-     - ``u_scrubber.u_dot.u_bid_mul.upper_q[16]`` to ``u_scrubber.u_dot.u_bid_mul.p[64]``
+     - 13.7
+     - 87,969
+     - 253,880.2
+     - ``u_scrubber.u_dot.s0_term_q[5]`` to ``u_scrubber.u_dot.u_ask_mul.low_low_q[31]``
    * - ``sng_nav_pub``
-     - 4.8
-     - 12,780
-     - 1,861.4
-     - ``u_nav_pub.emit_q[0]`` to ``u_nav_pub.low_bid_q[39]``
+     - 3.3
+     - 32,713
+     - 4,632.1
+     - ``u_nav_pub.head_stage_q[195]`` to ``u_nav_pub.rate_ask_q[12]``
    * - ``sng_regs``
-     - 0.7
-     - 43,394
-     - 5,544.6
+     - 36.8
+     - 43,371
+     - 5,585.0
      - ``rst_n`` to ``s_axil_wready``
 
-The register block's worst path is the mask of ``s_axil_wready`` by ``rst_n``, which met by 120.1 ps before the split,
-and the equivalence proof of the split shows that only the reset tree that synthesis builds has changed. The
-scrubber's is inside the multiplier of its dot product, which the split did not touch.
+The register block's worst path is the mask of ``s_axil_wready`` by ``rst_n``, which met by 120.1 ps before the split
+and by 0.7 ps after it, and the equivalence proof of the split shows that only the reset tree that synthesis builds
+had changed. The scrubber's is now from its dot product's term register into a multiplier. The resolver's worst path
+runs from the ``value_sum`` input of a lane's conversion to its ``pair_sum`` register, and the unit meets by 1.6 ps.
 
-Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine by ``make pnr-unit`` and
-``make eq-unit``):
+Layout of each unit, by ``make pnr`` with the settings above:
 
 .. list-table::
    :header-rows: 1
@@ -385,27 +440,27 @@ Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine
      - 0
      - proved
    * - ``sng_fanout``
-     - 307.0
-     - 13.5
-     - 106,277 and 40
-     - 0 of 83,539
+     - 396.8
+     - 10.5
+     - 128,579 and 48
+     - 0 of 79,981
      - 0
      - proved
    * - ``sng_xbar`` at the layout size
-     - 929.4
-     - 21.0
-     - 72,458 and 40
-     - 0 of 69,218
+     - 861.5
+     - 21.3
+     - 74,117 and 40
+     - 0 of 71,032
      - 0
      - proved
    * - ``sng_accum_bank``
-     - 417.9
-     - 19.0
-     - 28,963 and 20
-     - 0 of 28,823
+     - 807.1
+     - 21.4
+     - 79,457 and 106
+     - 0 of 73,147
      - 0
      - proved
-   * - ``sng_resolver``
+   * - ``sng_resolver`` before currency groups
      - 626.0
      - 18.0
      - 206,992 and 40
@@ -413,32 +468,84 @@ Layout of each unit, by ``make pnr`` with the settings above (the fan-out engine
      - 0
      - proved
    * - ``sng_scrubber``
-     - 441.5
-     - 6.1
-     - 171,811 and 264
-     - 0 of 110,336
+     - 150.8
+     - 3.6
+     - 235,770 and 328
+     - 0 of 165,242
      - 0
      - proved
    * - ``sng_nav_pub``
-     - 359.6
-     - 18.8
-     - 18,604 and 0
-     - 0 of 23,016
+     - 237.2
+     - 20.8
+     - 41,437 and 0
+     - 0 of 50,738
      - 0
      - proved
    * - ``sng_regs``
-     - 786.4
-     - 24.6
-     - 55,255 and 0
-     - 0 of 58,600
+     - 884.4
+     - 23.3
+     - 54,378 and 0
+     - 0 of 57,780
      - 0
      - proved
 
 The slacks are the worst over both corners. In every unit the worst setup path is at the slow corner and the worst
 hold path at the fast corner. The cell counts include the tap cells, the port buffers and the hold buffers and leave
-out the fill cells. Every unit passes. The fan-out engine has 22 pins over the slew limit, and no other unit of the
-current layouts has any pin over the slew or capacitance limit. The scrubber meets hold by 6.1 ps, the leg state
-setup by 9.4 ps and the A/B tracker hold by 14.3 ps, the thinnest margins.
+out the fill cells. Every unit passes, and the resolver's row is that of the RTL before currency groups. The
+accumulator bank has 4 pins over the slew limit and the scrubber 12, and no other unit of the current layouts has any
+pin over the slew or capacitance limit. The scrubber meets hold by 3.6 ps, the leg state setup by 9.4 ps and the
+fan-out engine hold by 10.5 ps, the thinnest margins.
+
+Slack at each corner of the units laid out on the RTL with FX legs, by ``make pnr-corners UNIT=UNIT``, and the wall
+time of ``make pnr`` for the unit (synthesis, layout and equivalence check) on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup at WC (ps)
+     - Hold at WC (ps)
+     - Setup at BC (ps)
+     - Hold at BC (ps)
+     - ``make pnr`` (minutes)
+   * - ``sng_fanout``
+     - 396.8
+     - 40.3
+     - 943.1
+     - 10.5
+     - 10.1
+   * - ``sng_xbar`` at the layout size
+     - 861.5
+     - 60.1
+     - 1,486.0
+     - 21.3
+     - 9.3
+   * - ``sng_accum_bank``
+     - 807.1
+     - 30.7
+     - 906.7
+     - 21.4
+     - 7.3
+   * - ``sng_scrubber``
+     - 150.8
+     - 19.9
+     - 598.5
+     - 3.6
+     - 22.9
+   * - ``sng_nav_pub``
+     - 237.2
+     - 44.7
+     - 1,474.2
+     - 20.8
+     - 3.5
+   * - ``sng_regs``
+     - 884.4
+     - 29.7
+     - 953.6
+     - 23.3
+     - 6.0
+
+The layout flow alone took 18.7 minutes of the scrubber's run and the equivalence check 3.6 minutes.
 
 Paths from an input port to an output port, by the same run, worst setup path of each unit at each corner:
 
@@ -470,60 +577,64 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - 504.6
      - ``ctl.slot_state[5]`` to ``host.req_ready``
    * - ``sng_fanout``
-     - 811.5
-     - 918.4
+     - 858.1
+     - 943.1
      - ``ctl.sweep_token[0]`` to ``drain.sweep_token[0]``
    * - ``sng_xbar``
      - none
      - none
      - no path from an input to an output
    * - ``sng_accum_bank``
-     - 642.6
-     - 834.2
-     - ``eval_out_ready`` to ``fix_done_valid``
-   * - ``sng_resolver``
+     - 807.1
+     - 906.7
+     - ``eval_out_ready`` to ``upd_in_ready``
+   * - ``sng_resolver`` before currency groups
      - 626.0
      - 833.7
      - ``host.req[202]`` to ``eval_in_ready[7]``
    * - ``sng_scrubber``
-     - 617.3
-     - 802.1
-     - ``rst_n`` to ``fix_req_valid[3]``
+     - 333.3
+     - 598.5
+     - ``rst_n`` to ``leg_req_valid[0]``
    * - ``sng_nav_pub``
      - none
      - none
      - no path from an input to an output
    * - ``sng_regs``
-     - 786.4
-     - 901.6
-     - ``rst_n`` to ``s_axil_arready``
+     - 884.4
+     - 953.6
+     - ``rst_n`` to ``s_axil_wready``
 
 Nine units keep such a path, and all of them meet timing with it. In the parser, the tracker, the scrubber and the
 register block it is the mask of a ready or valid output by ``rst_n``, which closes a port in the cycle that the reset
 is asserted. The frame controller keeps a slot whose take report is pending out of its offers within the cycle. The
 leg state's host ready follows the slot states, because a basis write waits for its leg, and this path is the unit's
 worst at the slow corner. The fan-out engine's sweep token passes from its input to its output, the accumulator bank's
-check answer follows its evaluation ready, and the resolver's evaluation ready follows the host request.
+update ready follows its evaluation ready, and the resolver's evaluation ready followed the host request before
+currency groups.
 
-The fan-out engine is laid out at the core utilization of every other unit (25%). Its 40 list tiles take over 90%
-of its cell area and set the size of its core, and the nets to the tiles cross the core through chains of repeaters.
-In the layout before the change it missed setup by 345.1 ps, from ``host.req_valid`` through the list port's grant,
-which also chose between the host's word and the patrol's write-back, to the write data of a tile, and by 236.8 ps
-from the list wrapper's row register through the read multiplexer and the error correction to ``row_data_q``. It
-was then laid out at 45% as a stopgap. The engine now decides the list port's owner a cycle ahead, so that the tile
-enables, address and write data come from registers, and the row select is settled before the read returns. At 25%
-it meets setup by 307.0 ps (inside a multiplier) and hold by 13.5 ps, every path into the tiles meets by 947.1 ps
-and the path into ``row_data_q`` by 628.7 ps. A check of each row on the read itself, tried first, missed by
-1,136 ps on the path from the tile select through the decoder, and was dropped.
+The fan-out engine is laid out at the core utilization of every other unit (25%). Its list tiles (48 with currency
+groups, 40 before) take over 90% of its cell area and set the size of its core, and the nets to the tiles cross the
+core through chains of repeaters. In the layout before the change it missed setup by 345.1 ps, from ``host.req_valid``
+through the list port's grant, which also chose between the host's word and the patrol's write-back, to the write data
+of a tile, and by 236.8 ps from the list wrapper's row register through the read multiplexer and the error correction
+to ``row_data_q``. It was then laid out at 45% as a stopgap. The engine now decides the list port's owner a cycle
+ahead, so that the tile enables, address and write data come from registers, and the row select is settled before the
+read returns. At 25% it met setup by 307.0 ps (inside a multiplier) and hold by 13.5 ps, every path into the tiles met
+by 947.1 ps and the path into ``row_data_q`` by 628.7 ps. A check of each row on the read itself, tried first, missed
+by 1,136 ps on the path from the tile select through the decoder, and was dropped. With the lists at 6,144 rows the
+engine meets setup by 396.8 ps, again inside a multiplier, and hold by 10.5 ps, on the path from its host response
+register to ``host.rsp`` at the fast corner, and no pin is over the slew limit.
 
 The leg state meets setup by 9.4 ps, on its path from ``ctl.slot_state`` to ``host.req_ready``, where it met by
 65.0 ps before its read stage was retimed. Its register paths meet by more, and the unit alone meets by 23.9 ps in
-synthesis on the same kind of port path. The resolver meets setup by 626.0 ps.
+synthesis on the same kind of port path. The resolver met setup by 626.0 ps before currency groups, and its layout on
+the RTL with FX legs did not finish (see What was not run).
 
 The fan-out engine registers each membership list row next to its multipliers, which take two stages in place of
-three, so a walk still takes 5 cycles to become an update. Its clock tree reaches a tile clock pin at 289.0 ps and
-its latest register at 783.2 ps at the slow corner, so paths into the tiles lose up to about 500 ps, which their
-slack covers.
+three, so a walk still takes 5 cycles to become an update. In the layout before currency groups, its clock tree
+reached a tile clock pin at 289.0 ps and its latest register at 783.2 ps at the slow corner, so paths into the
+tiles lost up to about 500 ps, which their slack covered.
 
 The A/B tracker had missed setup by 1.5 ps in release 1.0 on a path from a lane input through the sequencer to the
 frame controller link. The sequencer now reports its slot take to the frame controller from a register, a cycle
@@ -533,20 +644,24 @@ is unchanged. The tracker meets setup by 94.9 ps in this run, and its only path 
 reset mask of its ready signals.
 
 The scrubber had missed setup by 11,169.8 ps with its list tiles driven across the die in one cycle. With the
-registered tree of ``sng_ram_1rw_tree`` its list tiles meet timing, and hold by 6.1 ps in the layout of the split
-RTL.
+registered tree of ``sng_ram_1rw_tree`` its list tiles meet timing. With 160 tiles in each list they meet hold by
+3.6 ps at the fast corner (6.1 ps with 128), on the path from a group's write data register
+(``u_tables.g_set[0].u_list.group_data_q``) into a tile, the thinnest margin of any unit. The hold repair inserted
+6,620 buffers and reported that it could not bring every path to its margin of 25 ps, and the slack stayed above
+zero after routing. The scrubber meets setup by 150.8 ps, inside the multiplier of its dot product, and 12 of its pins
+are over the slew limit.
 
 The equivalence checks of the parser, the frame controller, the symbol lookup, the crossbar, the accumulator bank,
-the resolver, the scrubber, the NAV publisher and the register block let an x of the reference take any value,
-because the reference findings name an x constant there (in the symbol lookup, its ``unique case`` statements). The
-references of the tracker, the leg state and the fan-out engine hold no x.
+the resolver, the scrubber and the register block let an x of the reference take any value, because the reference
+findings name an x constant there (in the symbol lookup, its ``unique case`` statements). The references of the
+tracker, the leg state, the fan-out engine and the NAV publisher hold no x.
 
-``make gate-reset`` passes on the full netlist of the current RTL: every control output is known at the end of
-reset, and the lanes open 5,120 cycles after it, because memory protection doubled the init sweep (2,560 cycles in
-release 1.0). ``make gate-top`` passes on the same netlist: ``LatencyTest`` measured 26 cycles from tick to trigger
-on each of its four ticks, as on the RTL, in 11,388 cycles and 117 s of simulation. Every trigger, NAV beat, counter
-and basket was checked against the model. ``make gate-reset GATE_UNIT=sng_fanout`` also passes on the fan-out
-engine's netlist after its change.
+``make gate-reset`` passed on the full netlist of the RTL before currency groups: every control output was known at
+the end of reset, and the lanes opened 5,120 cycles after it, because memory protection doubled the init sweep
+(2,560 cycles in release 1.0). ``make gate-top`` passed on the same netlist: ``LatencyTest`` measured 26 cycles from
+tick to trigger on each of its four ticks, as on the RTL, in 11,388 cycles and 117 s of simulation. Every trigger,
+NAV beat, counter and basket was checked against the model. ``make gate-reset GATE_UNIT=sng_fanout`` also passed on
+the fan-out engine's netlist after its change. Neither target was run on the netlist of the RTL with FX legs.
 
 Module splits
 -------------
@@ -587,3 +702,10 @@ unit, and as a whole only in ``make synth``.
 
 ``make gate-top`` ran ``LatencyTest`` only. The units whose RTL did not change since the closure of futures legs
 were not laid out again, so ``make pnr`` was not run for every unit in one pass on the current RTL.
+
+The layout of the resolver on the RTL with FX legs (``make pnr PNR_UNITS=sng_resolver``) did not finish in time for
+these notes, so its rows under Layout are those of the RTL before currency groups and its routed netlist was not
+checked for equivalence. Global routing left an overflow of 21,726 tracks, most of them on M6, and detailed routing
+still had 1,831 violations after its fifth iteration, 50 minutes into the run. ``make synth`` on the RTL with FX legs
+misses by 19.8 ps, and no constraint, setting or RTL was changed for it. ``make gate-reset`` and ``make gate-top``
+were not run on its netlist.
