@@ -109,6 +109,18 @@ module sng_resolver_convert
   logic [HIGH_W-1:0] high_sum_q;
   logic [HIGH_W-1:0] high_carry_q;
 
+  // Resolve the product's high half for both carries from the low half, so that stage 3 only selects
+  localparam int unsigned PRODUCT_HIGH_W = CONV_W - LOW_W;
+
+  logic [PRODUCT_HIGH_W-1:0] high_without;
+  logic [PRODUCT_HIGH_W-1:0] high_with;
+  logic [PRODUCT_HIGH_W-1:0] high_without_q;
+  logic [PRODUCT_HIGH_W-1:0] high_with_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      wrap_without;
+  logic                      wrap_with;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   sng_prefix_add #(
       .WIDTH(LOW_W)
   ) u_low (
@@ -119,12 +131,34 @@ module sng_resolver_convert
       .carry_out(low_carry)
   );
 
+  sng_prefix_add #(
+      .WIDTH(PRODUCT_HIGH_W)
+  ) u_high_without (
+      .a        (pair_sum[CONV_W-1:LOW_W]),
+      .b        (pair_carry[CONV_W-1:LOW_W]),
+      .carry_in (1'b0),
+      .sum      (high_without),
+      .carry_out(wrap_without)
+  );
+
+  sng_prefix_add #(
+      .WIDTH(PRODUCT_HIGH_W)
+  ) u_high_with (
+      .a        (pair_sum[CONV_W-1:LOW_W]),
+      .b        (pair_carry[CONV_W-1:LOW_W]),
+      .carry_in (1'b1),
+      .sum      (high_with),
+      .carry_out(wrap_with)
+  );
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      low_q        <= low;
-      low_carry_q  <= low_carry;
-      high_sum_q   <= pair_sum[MARGIN_W-1:LOW_W];
-      high_carry_q <= pair_carry[MARGIN_W-1:LOW_W];
+      low_q          <= low;
+      low_carry_q    <= low_carry;
+      high_sum_q     <= pair_sum[MARGIN_W-1:LOW_W];
+      high_carry_q   <= pair_carry[MARGIN_W-1:LOW_W];
+      high_without_q <= high_without;
+      high_with_q    <= high_with;
     end
   end
 
@@ -133,21 +167,6 @@ module sng_resolver_convert
   assign product_rows[1] = {high_carry_q, LOW_W'(0)};
   assign product_rows[2] = MARGIN_W'(low_carry_q) << LOW_W;
 
-  logic [CONV_W-LOW_W-1:0] high;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                    high_wrap;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  sng_prefix_add #(
-      .WIDTH(CONV_W - LOW_W)
-  ) u_high (
-      .a        (high_sum_q[CONV_W-LOW_W-1:0]),
-      .b        (high_carry_q[CONV_W-LOW_W-1:0]),
-      .carry_in (low_carry_q),
-      .sum      (high),
-      .carry_out(high_wrap)
-  );
-
-  assign product = {high, low_q};
+  assign product = {low_carry_q ? high_with_q : high_without_q, low_q};
 
 endmodule
