@@ -271,9 +271,16 @@ module sng_top
   assign s2_axis_tready = lane_tready[2];
   assign s3_axis_tready = lane_tready[3];
 
-  // Admit traffic only once every unit has finished its init sweep
-  assign init_done = tracker_init_done && (&lookup_init_done) && (&leg_init_done) && (&fanout_init_done)
-                     && (&bank_init_done) && resolver_init_done && scrub_init_done;
+  // Admit traffic only once every unit has finished its init sweep. The flag is registered here, because it
+  // crosses the whole block to the lanes and the register block.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= tracker_init_done && (&lookup_init_done) && (&leg_init_done) && (&fanout_init_done)
+                   && (&bank_init_done) && resolver_init_done && scrub_init_done;
+    end
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     sng_ingress_parser #(
