@@ -271,14 +271,27 @@ module sng_top
   assign s2_axis_tready = lane_tready[2];
   assign s3_axis_tready = lane_tready[3];
 
-  // Admit traffic only once every unit has finished its init sweep. The flag is registered here, because it
-  // crosses the whole block to the lanes and the register block.
+  // Admit traffic only once every unit has finished its init sweep. The units' flags are registered here before
+  // they are combined, and the result again, because they cross the whole block to the lanes and the register block.
+  localparam int unsigned INIT_UNITS = 3 * SLICES + BANKS + 3;
+
+  logic [INIT_UNITS-1:0] unit_init_done_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      init_done <= 1'b0;
+      unit_init_done_q <= '0;
+      init_done        <= 1'b0;
     end else begin
-      init_done <= tracker_init_done && (&lookup_init_done) && (&leg_init_done) && (&fanout_init_done)
-                   && (&bank_init_done) && resolver_init_done && scrub_init_done;
+      unit_init_done_q <= {
+        tracker_init_done,
+        lookup_init_done,
+        leg_init_done,
+        fanout_init_done,
+        bank_init_done,
+        resolver_init_done,
+        scrub_init_done
+      };
+      init_done <= &unit_init_done_q;
     end
   end
 
