@@ -230,20 +230,29 @@ module sng_nav_pub
   end
 
   // Read each value as its carry-save pair summed modulo 2^80
-  sng_nav_pub_add #(
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic value_bid_wrap;
+  logic value_ask_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sng_prefix_add #(
       .WIDTH(ACC_W)
   ) u_value_bid (
-      .a  (head_stage_q.group.bid_sum),
-      .b  (head_stage_q.group.bid_carry),
-      .sum(value_bid)
+      .a        (head_stage_q.group.bid_sum),
+      .b        (head_stage_q.group.bid_carry),
+      .carry_in (1'b0),
+      .sum      (value_bid),
+      .carry_out(value_bid_wrap)
   );
 
-  sng_nav_pub_add #(
+  sng_prefix_add #(
       .WIDTH(ACC_W)
   ) u_value_ask (
-      .a  (head_stage_q.group.ask_sum),
-      .b  (head_stage_q.group.ask_carry),
-      .sum(value_ask)
+      .a        (head_stage_q.group.ask_sum),
+      .b        (head_stage_q.group.ask_carry),
+      .carry_in (1'b0),
+      .sum      (value_ask),
+      .carry_out(value_ask_wrap)
   );
 
   // Pick each side's rate by the sign of its value, the dollar group at exactly one
@@ -337,20 +346,29 @@ module sng_nav_pub
   end
 
   // Resolve the totals into the message
-  sng_nav_pub_add #(
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic total_bid_wrap;
+  logic total_ask_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sng_prefix_add #(
       .WIDTH(VALUE_W)
   ) u_total_bid (
-      .a  (bid_sum_q),
-      .b  (bid_carry_q),
-      .sum(v_bid)
+      .a        (bid_sum_q),
+      .b        (bid_carry_q),
+      .carry_in (1'b0),
+      .sum      (v_bid),
+      .carry_out(total_bid_wrap)
   );
 
-  sng_nav_pub_add #(
+  sng_prefix_add #(
       .WIDTH(VALUE_W)
   ) u_total_ask (
-      .a  (ask_sum_q),
-      .b  (ask_carry_q),
-      .sum(v_ask)
+      .a        (ask_sum_q),
+      .b        (ask_carry_q),
+      .carry_in (1'b0),
+      .sum      (v_ask),
+      .carry_out(total_ask_wrap)
   );
 
   // Start one message every publish_interval cycles at most

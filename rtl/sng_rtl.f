@@ -84,7 +84,6 @@ rtl/sng_regs_ecc.sv
 rtl/sng_regs.sv
 rtl/sng_bg_split.sv
 rtl/sng_bg_arb.sv
-rtl/sng_nav_pub_add.sv
 rtl/sng_nav_pub_mac.sv
 rtl/sng_nav_pub.sv
 rtl/sng_top.sv
