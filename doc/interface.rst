@@ -1140,7 +1140,7 @@ does not check it. Host commands reach a slice one at a time and are answered on
 two of them never overwrite each other's word.
 
 After reset every protected word of both weight sets holds the all-zero code word. The init sweeps take the cycles
-below, and ``STATUS.INIT_DONE`` rises when the longest has ended. No write ever changes only part of a code word. A
+below, and ``STATUS.INIT_DONE`` rises two cycles after the longest has ended. No write ever changes only part of a code word. A
 symbol delete, for example, rewrites the whole place.
 
 .. list-table:: Init sweeps
