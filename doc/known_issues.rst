@@ -13,16 +13,16 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- ``make synth`` on the current RTL meets 3,125 ps by 8.5 ps by the layout estimate, on a stage of an accumulator
-  bank's update pipeline (``u_bank.p1_op[500]`` to ``p2[127]``), which has not changed since futures legs. A run on
-  the same RTL before the module splits met by 33.0 ps on the same stage, so that stage's slack moves by 25 ps from
-  run to run. The three paths that had set the margin before were restructured without a change at the ports:
-  the leg pipeline's read stage into the basis arithmetic of its write stage (0.4 ps before), the resolver's slot
-  state through its arming row select (3.6 ps in the unit), and the leg state path of the unit's synthesis (0.6 ps).
-  The resolver's path now meets by at least 572.0 ps (``make synth-unit UNIT=sng_resolver``), and the leg pipeline's
-  by 36.3 ps in ``make synth`` and 81.7 ps in ``make synth-unit UNIT=sng_leg_state``, short of the 100 ps aimed at.
-  Synthesis builds every sum and compare of the read stage as a ripple carry chain, so a small change of the RTL moves
-  these figures by tens of picoseconds.
+- ``make synth`` on the current RTL meets 3,125 ps by only 2.5 ps by the layout estimate, inside a 32 x 33
+  multiplier (``upper_q[16]`` to ``p[63]``), and the resolver's conversion meets by 3.7 ps (``low_carry_q`` to the
+  product rows) and by 7.0 ps (``value_sum`` to ``pair_sum``). The whole design meets by 33 ps on the NAV
+  publisher's value register. The first run with FX legs missed by 19.8 ps, on the leg state's ``init_done`` output,
+  whose combined flag crosses the whole block, which has grown by the group memories and product caches to 1,435,859
+  cells and 2,248 register-file tiles. A register for the combined flag at the top left a miss of 17.1 ps on the same
+  output, and a second register for each unit's flag ahead of the combination took it off the list, with the leg
+  state's ``walk_out.data`` output now at 11.4 ps. The leg pipeline's read stage, which had missed by 2.7 ps in the run
+  at 17.1 ps without any change of its RTL, meets in the last run. The margins of the design are therefore within the
+  25 ps that a run moves by.
 - The leg state's worst path is now a port path from the slot states (``ctl.slot_state``) through the issue
   arbitration to the ready outputs, which meets by 23.9 ps in ``make synth-unit UNIT=sng_leg_state`` and by 9.4 ps
   in its layout (``make pnr PNR_UNITS=sng_leg_state``), where it met by 65.0 ps before the retiming. A second attempt
@@ -33,10 +33,11 @@ Missed targets and checks not run
   was split into submodules, on the path from ``rst_n`` through the reset's inverter tree to ``s_axil_wready``.
   Before the split the unit met by 92.9 ps (120.1 ps on that path). The equivalence checker proved the old unit's
   netlist against the new RTL in both builds (``make eq-rtl``), so the loss lies in the reset tree that synthesis
-  builds for the new hierarchy. The unit has not been laid out since the split.
+  builds for the new hierarchy. With the table words of FX legs the unit meets by 36.8 ps on the same path, and its
+  layout meets setup by 884.4 ps (``make pnr PNR_UNITS=sng_regs``). The path from ``rst_n`` to the ready remains.
 - The fan-out engine now decides its list port (walk, host or patrol write-back) a cycle ahead, so the tile enables,
   address and write data come from registers, and it is laid out at the core utilization of every other unit (25%),
-  where it had missed setup by 345.1 ps (``make pnr-unit UNIT=sng_fanout``, 307.0 ps of setup slack now). The
+  where it had missed setup by 345.1 ps (``make pnr-unit UNIT=sng_fanout``, 396.8 ps of setup slack now with FX legs). The
   correction of a list row was not given a cycle of its own. A walk row is still checked in the registered row, and
   a row with a correctable error still holds the walk for one cycle while the corrected row is loaded, so a clean row
   reaches the multipliers in the cycle it did before. A correction stage behind the registered row made every
@@ -44,7 +45,7 @@ Missed targets and checks not run
   per corrected row), and a check on the read itself missed setup by 1,136 ps in layout, from the list's tile select
   through the read select and the decoder. Both were reverted. The path into ``row_data_q`` that had missed by
   236.8 ps at 25% meets by 628.7 ps in the new layout. By the synthesis estimate of the unit alone
-  (``make synth-unit UNIT=sng_fanout``) the unit meets by only 5.6 ps, from ``row_data_q`` into a multiplier's first
+  (``make synth-unit UNIT=sng_fanout``) the unit meets by only 8.5 ps, from ``row_data_q`` into a multiplier's first
   stage.
 - A host list command that the table window withdraws at its 8,192-cycle limit in the very cycle in which the
   fan-out engine grants it the list port is still written. The engine serves a waiting host command within 16
@@ -54,9 +55,41 @@ Missed targets and checks not run
   backpressure, and a host command may wait one cycle longer for its turn.
 - ``rtl/sng_fanout.sv`` holds about 658 lines of logic since its list port is decided a cycle ahead, past the house
   limit of about 600. It has not been split yet. Its list port, init sweep and patrol form the natural seam.
-- The accumulator bank's update stage (``u_bank.p1_op`` to ``p2``) is now the worst path of ``make synth`` (8.5 ps,
-  and 33.0 ps in a run on nearly the same RTL). The bank has not changed since futures legs, and it was not
-  restructured in this revision.
+- The accumulator bank was restructured for currency groups. Its update stage (``u_bank.p1_op`` to ``p2``) now meets by
+  287.9 ps in ``make synth-unit UNIT=sng_accum_bank``, where it met by 25.0 ps before, and the bank no longer sets the
+  margin of ``make synth``. Its margin within ``make synth`` was not read out of the run.
+- The resolver's layout on the RTL with FX legs did not finish. Its eight product caches add 448
+  ``fakeregfile_64x64`` tiles, so the unit holds 488 macros. Global routing left 21,726 tracks of overflow, mostly on
+  M6, and detailed routing still had 376 violations after 90 minutes, when it was stopped. The resolver's rows in the
+  physical design notes are those of the RTL before currency groups, and its routed netlist was not proved equal to
+  the current RTL. The conversion was changed after that run as well (the high half of each product is now resolved
+  for both low carries in the second stage).
+- ``make synth-unit UNIT=sng_resolver`` met by only 1.6 ps before the last change of the conversion, which was not
+  synthesized on its own again, and ``make synth-unit UNIT=sng_nav_pub`` meets by only 3.3 ps. In both, the synthesis
+  rebuilds the hand-written parallel-prefix adders of the conversion as carry chains sized to the clock, so a small
+  change of the RTL can move the figure by tens of picoseconds.
+- The NAV publisher converts the bid and the ask of a group in the same cycle, with a multiplier for each, shared over
+  the groups. With one multiplier shared by both sides a round of all 1,024 baskets took more than the 16,384 cycles
+  that the top-level benches wait for it. A basket takes eight background reads, so a round now takes about 10,500
+  cycles where it took about 2,000.
+- The fan-out engine decodes the ETF and FX kinds from one bit each. The table window refuses kind 3, so it is never
+  stored, but an entry whose kind reads 3 after a miscorrected triple error would act as an ETF and an FX entry at once.
+- A basket-major list that runs past entry 40,959 reads all-zero entries until the address wraps at 65,536, and the
+  pass then ends as ``ORDER``. The specification does not cover such a list and no test makes one.
+- When a basket-major list is both out of order and breaks the currency rule, the first faulty entry in list order
+  decides whether ``ORDER`` or ``FX_LIST`` counts. The reference model reports ``ORDER`` in that case, so the tests do
+  not combine the two faults.
+- After a host row write of a basket whose FX or ETF leg already has a price, a killed frame of that leg can bring the
+  committed rates back in the design through its undo, which the reference model does not follow. The tests quote
+  such a leg again before they compare.
+- The FX benches run in the default build only, with seed 1. The lean build runs FX legs only through the benches that
+  it shares with the default build.
+- The FX tick-to-trigger figure meets its budget of 27 cycles with no cycle to spare, for a dollar, a foreign and an FX
+  leg alike (``top_fx_perf::FxLatencyTest``).
+- Under Verilator, ``top_fx_traffic::FxRandomProbeGapsTest`` once ran past the bench's 1,500 s limit on a loaded
+  machine before the through-zero and carry-walk tests were moved to a bench of their own (``top_fx_zero``).
+- ``make gate-reset`` and ``make gate-top`` have not been run on the netlist of the RTL with FX legs. The last runs
+  were on the RTL before currency groups.
 - A basis write that waits for its leg in the speculation buffer holds every later record of its slice, not only
   those of its own leg, so that no record can pass it. While it waits, a tick of another leg of that slice waits too,
   and the tick-to-trigger figure holds only for a slice without a waiting basis write. The wait ends with the verdict
@@ -89,8 +122,8 @@ Missed targets and checks not run
   the take report above) is timed only in parts against the port delays.
 - A layout's slack moves by up to 25 ps when only the hold margin changes (the tracker from 23.1 ps to -1.5 ps, the
   scrubber's hold from 12.9 ps to -6.5 ps, in earlier layouts), so a unit whose slack is under that can miss in a
-  later layout. In the layouts of the current RTL the scrubber meets hold by 6.1 ps and the tracker by 14.3 ps, and
-  the leg state meets setup by 9.4 ps.
+  later layout. In the layouts of the current RTL the scrubber meets hold by 3.6 ps, where hold repair could not reach
+  its 25 ps margin, the tracker by 14.3 ps, and the leg state meets setup by 9.4 ps.
 - The fan-out engine's clock reaches its 40 list tile pins 300 to 500 ps before its registers at the slow corner
   (289.0 ps against 783.2 ps at a register in an earlier layout at 25%), so paths into the tiles lose that time. With
   the tile inputs driven from registers, every path into the tiles meets by at least 947.1 ps at 25%.
@@ -118,7 +151,7 @@ Missed targets and checks not run
   ``scrub`` failed. The benches therefore still use ``--public-flat-rw``. Two of the 5,116 coverage
   points of ``top_kill`` (branches in the tracker and the symbol lookup) were hit on the current model and not on the
   other, probably because the random initial values differ between the two models.
-- Every top-level test still resets the block and waits for its own init sweep (5,120 cycles), about a third of the
+- Every top-level test still resets the block and waits for its own init sweep (6,146 cycles with the lists of FX legs), about a third of the
   time of the quick benches on the project's simulator and under Verilator. Tests cannot share one sweep, because
   the tables cannot be loaded and the lanes stay closed until the sweep ends, and a test that began from the state of
   the previous one would see other counters, interrupt status, channel states, arming, slot masks and symbol

@@ -290,6 +290,12 @@ Synthesis of the full default build, by ``make synth`` at the slow corner (slack
      - 258,039
      - 1,623,167.2
      - The leg state's ``init_done`` output in every slice (``init_q`` to ``init_done``)
+   * - ``sng_top`` with FX legs, current RTL
+     - 2.5
+     - 1,435,859
+     - 259,838
+     - 1,625,370.4
+     - Inside a 32 x 33 multiplier (``upper_q[16]`` to ``p[63]``)
 
 The first row is the release 1.0 sign-off and the second an earlier run of ``make synth`` on the RTL with memory
 protection alone. The third row is the closure of futures legs, where a run on nearly the same RTL met by 0.4 ps on a
@@ -301,7 +307,7 @@ and 33.0 ps from run to run with the rest of the design. The third and fourth ro
 ``fakeram_256x64`` and 1,112 ``fakeregfile_64x64``, the same macros as the second, because the basis code word fits
 the leg configuration's column.
 
-The last row is the run on the RTL with FX legs (12 minutes with 4 threads), and it misses by 19.8 ps. The worst
+The second-to-last row is the first run on the RTL with FX legs (12 minutes with 4 threads), and it misses by 19.8 ps. The worst
 path that the estimate lists for a module is the leg state's ``init_done`` output, which leaves its register
 ``init_q`` at 289.9 ps and is needed at 270.1 ps. Its ``walk_out.data`` (from ``u_walks.rd_q``) and ``ecc.report``
 outputs miss by 9.3 ps and 2.6 ps. The leg state's RTL did not change, so the time at which its outputs are needed
@@ -311,6 +317,17 @@ timing of the whole design misses by 10 ps on that path in lane 7 (``u_resolver.
 A run on the RTL before the resolver's last change, which resolves half of each product in the conversion's second
 stage (commit c6e63e5, 1,429,131 cells), missed by the same 19.8 ps on the leg state's ``init_done``, and there the
 whole design met by 40 ps. The macros of the last row are listed under Layout.
+
+The last row is the current RTL, run with 3 threads. Three changes followed the row before it. The top registers each
+unit's init-done flag and then the combined flag, because the flag crosses the whole block. A run with only the
+combined flag registered missed by 17.1 ps on the same ``init_done`` output, with the leg pipeline's read stage at
+-2.7 ps. The resolver's conversion resolves the
+high half of each product for both carries of the low half in its second stage, so that its third stage only selects
+it. The NAV publisher builds its adders and its compressor tree from the shared modules, which changes no output. The
+worst module path of the last run is in a 32 x 33 multiplier at 2.5 ps, then the resolver's conversion at 3.7 ps
+(``low_carry_q`` to the product rows) and 7.0 ps (``value_sum`` to ``pair_sum``), and the leg state's
+``walk_out.data`` output at 11.4 ps. The whole design meets by 33 ps, on the NAV publisher's value register. The
+resolver and the NAV publisher were not laid out again after these changes.
 
 Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
 has no margin.
