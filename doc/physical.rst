@@ -244,8 +244,8 @@ rows are those of the earlier closure.
 
 Currency groups and FX legs changed six units: the fan-out engine, the accumulator bank, the resolver, the scrubber,
 the NAV publisher and the register block. The crossbar's RTL is unchanged, but its updates now carry the entry kind
-and group, so it was laid out again too. The rows of these seven units and the last row of ``make synth`` come from
-the RTL with FX legs (commit 919d722), from ``make pnr PNR_UNITS=UNIT`` with one unit in each run and at most two runs
+and group, so it was laid out again too. The rows of these seven units and the second-to-last row of ``make synth`` come
+from the RTL with FX legs (commit 919d722), from ``make pnr PNR_UNITS=UNIT`` with one unit in each run and at most two runs
 side by side, and their slack at each corner from ``make pnr-corners UNIT=UNIT`` after it. The parser, the tracker,
 the frame controller, the symbol lookup and the leg state did not change and were not laid out again.
 
