@@ -131,11 +131,15 @@ Missed targets and checks not run
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. Only
   ``LatencyTest`` was run on the netlist of the final RTL. ``RegisterResetTest`` and ``EightInputsOneBasketTest``
   passed on the netlist of earlier RTL.
-- ``.ci/run`` on a clean clone of the current revision took 22 minutes 4 seconds on 8 cores with no other work, inside
-  the aim of half an hour, and 31 minutes 51 seconds on the revision before while other work ran during its first
-  minutes. The margin depends on the machine being free. Its longest chain is a Verilator build of the top level
-  (322 s to 560 s for each of its three models in these two runs) followed by the long top-level benches under
-  coverage, which spend three quarters of their time in the model (see the next entry).
+- ``.ci/run`` has not passed whole on the RTL with FX legs. Its one pass on a clean clone, on a machine that also ran
+  a synthesis of the full design for its first 25 minutes, passed lint, synthesis lint, 471 tests natively and all 55
+  mutant rows, failed the SECDED proof (cover tasks past their limit under load, at nine widths, since cut back to the
+  seven in use), and was stopped after 65 minutes with 24 of the 54 coverage benches run, all passing. The six FX
+  benches add about 40 minutes of simulation natively and twice that under Verilator with coverage, and the longer
+  list sweep (6,144 cycles) lengthens every top-level test, so a pass now takes far longer than the aim of half an
+  hour. The last whole pass, before currency groups, took 22 minutes 4 seconds on 8 cores with no other work. Its
+  longest chain is a Verilator build of the top level followed by the long top-level benches under coverage, which
+  spend three quarters of their time in the model (see the next entry).
 - Under Verilator with coverage a top-level bench takes about twice the CPU time that it takes on the project's
   simulator (``top_kill``: 219 s against 109 s), and three quarters of it is spent in the model. About 40% goes to the
   model's input-combinational functions, which it evaluates again at every step because ``--public-flat-rw`` lets VPI
