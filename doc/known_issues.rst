@@ -134,7 +134,7 @@ Missed targets and checks not run
 - ``.ci/run`` has not passed whole on the RTL with FX legs. Its one pass on a clean clone, on a machine that also ran
   a synthesis of the full design for its first 25 minutes, passed lint, synthesis lint, 471 tests natively and all 55
   mutant rows, failed the SECDED proof (cover tasks past their limit under load, at nine widths, since cut back to the
-  seven in use), and was stopped after 65 minutes with 24 of the 54 coverage benches run, all passing. The six FX
+  seven in use), and was ended after 67 minutes with 29 of the 54 coverage benches run, all passing. The six FX
   benches add about 40 minutes of simulation natively and twice that under Verilator with coverage, and the longer
   list sweep (6,144 cycles) lengthens every top-level test, so a pass now takes far longer than the aim of half an
   hour. The last whole pass, before currency groups, took 22 minutes 4 seconds on 8 cores with no other work. Its
