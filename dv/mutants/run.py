@@ -76,7 +76,7 @@ def run(row):
 def run_mutant(row):
     work = ROOT / "build" / "mutants" / row["id"]
     if not apply(row, work):
-        return row, "line is gone since the draw", "broken"
+        return row, "not run, line is gone since the draw", "broken"
     if row["test"].startswith("eqy:"):
         return prove(row, work)
     bench, _, test = row["test"].partition("::")
@@ -88,15 +88,34 @@ def run_mutant(row):
                           capture_output=True, text=True, pass_fds=jobs.fds)
     out = proc.stdout + proc.stderr
     (work / "run.log").write_text(out)
+    return (row, *verdict(out, bench, test))
+
+
+def verdict(out, bench, test):
+    """Judge a mutant by the runner's lines for its bench. Only a test case of the bench, and of the row's named test
+    where it names one, kills it: a case that failed, or that ended with the simulator's exit code 1, which a failed
+    assertion of a bound checker gives. A bench that yielded no results or that the runner could not run was not
+    simulated, so it is not a kill."""
+    lines = out.splitlines()
     if " passed, " not in out:
-        return row, "runner error: " + (out.strip().splitlines() or ["no output"])[-1], "broken"
-    if "no results" in out and "simulator exit" in out:
-        return row, "no build", "broken"
-    if "wall-clock limit" in out:
-        return row, "timed out (no kill)", "survived"
-    if f"FAIL {bench}::{test}" in out or f"FAIL {bench}:" in out:
-        return row, "killed", "killed"
-    return row, "SURVIVED", "survived"
+        return "not run, runner error: " + (out.strip().splitlines() or ["no output"])[-1], "broken"
+    if any(line.startswith(f"FAIL {bench}: no results (wall-clock limit") for line in lines):
+        return "timed out (no kill)", "survived"
+    gone = [line for line in lines if line.startswith(f"FAIL {bench}: no results")]
+    if gone:
+        return "not run, " + gone[0].partition(": ")[2], "broken"
+    ran = [line for line in lines if line.startswith((f"pass {bench}::", f"FAIL {bench}::", f"known {bench}::"))]
+    if test:
+        ran = [line for line in ran if re.search(rf"::(?:.*\.)?(?:{test}):", line + ":")]
+    if not ran:
+        return "not run, no test case of the row's test ran", "broken"
+    outcomes = [line.partition("::")[2].partition(": ")[2] for line in ran if line.startswith("FAIL ")]
+    if any(outcome == "fail" or outcome.startswith("simulator exit 1,") for outcome in outcomes):
+        return "killed", "killed"
+    other = [outcome for outcome in outcomes if outcome != "skip"]
+    if other:
+        return "not run to an end, " + other[0], "broken"
+    return "SURVIVED", "survived"
 
 
 def main():
@@ -128,7 +147,7 @@ def main():
             counts[kind] += 1
             print(f"mutant {row['id']} ({row['file']}:{row['line']} {row['operator']}): {verdict}", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['proved']} proved equivalent, {len(waived)} waived, "
-          f"{counts['survived']} survived, {counts['broken']} not built")
+          f"{counts['survived']} survived, {counts['broken']} not run")
     print(f"{counts['killed'] + counts['proved']} passed, {counts['survived'] + counts['broken']} failed")
     return 1 if counts["survived"] or counts["broken"] else 0
 
