@@ -57,13 +57,13 @@ Clock and reset
 The block has one clock, ``clk``, and one synchronous active-low reset, ``rst_n``. Every input is sampled and every
 output changes on the rising edge of ``clk``. There are no clock domain crossings.
 
-Hold ``rst_n`` low for at least one rising edge. While ``rst_n`` is low no port accepts a transfer: every ``tready``
-is low, every AXI4-Lite ready, ``bvalid`` and ``rvalid`` is low from the second cycle of the reset on (see Host
-port), every ``tvalid`` is low, and ``irq`` is low. Reset returns every register to its reset value, clears every counter and interrupt status bit, frees every speculation
-slot, returns every channel to unsynchronized with gap epoch 0, arms both sides of every basket, clears every
-rebuilding flag, selects weight set 0 for every basket and aborts any scrub, swap or table command. Work in flight is
-lost, including triggers not yet sent. No verdict message is sent for a tag that was in flight, so the order-entry side
-must treat a reset as a kill of every provisional trigger.
+Hold ``rst_n`` low for at least one rising edge. No port accepts or offers a transfer while ``rst_n`` is low. Every
+``tready``, every AXI4-Lite ready, ``bvalid``, ``rvalid``, every ``tvalid`` and ``irq`` is low in every cycle in which
+``rst_n`` is low, the first cycle of the reset included. Reset returns every register to its reset value, clears every
+counter and interrupt status bit, frees every speculation slot, returns every channel to unsynchronized with gap epoch
+0, arms both sides of every basket, clears every rebuilding flag, selects weight set 0 for every basket and aborts any
+scrub, swap or table command. Work in flight is lost, including triggers not yet sent. No verdict message is sent for
+a tag that was in flight, so the order-entry side must treat a reset as a kill of every provisional trigger.
 
 After ``rst_n`` rises, every unit with memory runs an init sweep. The sweep clears the tables listed below, and
 ``STATUS.INIT_DONE`` rises when every sweep has finished, about 6,144 cycles later (see Memory protection). The
@@ -192,9 +192,10 @@ the banks and finally kills frames on the lanes for overflow. Backpressure on th
 Host port
 ~~~~~~~~~
 
-The AXI4-Lite slave takes one write and one read at a time. Its ready outputs are driven from registers and never
-depend on a valid or on ``rst_n`` in the same cycle. A ready is high while its channel is free, before any valid
-arrives, and falls in the cycle after its handshake. The table gives the cycles in which each ready is low.
+The AXI4-Lite slave takes one write and one read at a time. Its ready outputs are driven from registers, gated by
+``rst_n``. They never depend on a valid in the same cycle, but follow ``rst_n`` in the same cycle. A ready is high
+while its channel is free and ``rst_n`` is high, before any valid arrives, and falls in the cycle after its handshake.
+The table gives the cycles in which each ready is low.
 
 .. list-table:: Ready outputs of the host port
    :header-rows: 1
@@ -212,6 +213,9 @@ arrives, and falls in the cycle after its handshake. The table gives the cycles 
    * - ``arready``
      - the cycle after the address handshake of a read
      - the cycle after that read's data handshake (``rvalid`` and ``rready`` high)
+   * - every ready
+     - the cycle in which ``rst_n`` falls (a ready follows ``rst_n`` in the same cycle)
+     - the second cycle after reset
 
 A write needs both its address and its data, which may come in the same cycle or in either order in different cycles.
 The slave holds whichever comes first, with its ready low, until the other arrives. The register is written in the
@@ -221,11 +225,11 @@ in ``rdata`` with ``rvalid`` high two cycles after its address handshake. ``bval
 ``rready`` held high, the slave takes a write every third cycle and a read every third cycle, and the two channels do
 not wait for each other.
 
-Every ready is low in each cycle that follows a cycle in which ``rst_n`` is low. The readies are therefore low in the
-first cycle after reset (the first cycle with ``rst_n`` high) and rise in the second, which is the first cycle in which
-a handshake can take place. In the first cycle of a reset a ready can still be high. A handshake in any cycle in which
-``rst_n`` is low is discarded, so it writes no register and gets no response. As AXI requires, the master should keep
-its valids low while ``rst_n`` is low. A response that is outstanding when reset starts is lost.
+Every ready, ``bvalid`` and ``rvalid`` is low in every cycle in which ``rst_n`` is low, from the first cycle of the
+reset on, so no handshake takes place in reset. The readies stay low in the first cycle after reset (the first cycle
+with ``rst_n`` high) and rise in the second, which is the first cycle in which a handshake can take place. A master
+that is not reset with the block can keep its valids high through the reset, and its requests are then taken in the
+second cycle after it. A response that is outstanding when reset starts is lost.
 
 Address bits 1:0 and the ``prot`` signals are ignored. Byte strobes are honored on every register. An address that is
 not in the register map returns ``SLVERR`` (a read then returns 0), and every other access returns ``OKAY``. If the

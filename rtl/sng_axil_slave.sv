@@ -54,6 +54,18 @@ module sng_axil_slave
   logic        response_open;
   read_state_e read_state;
   logic        read_accept;
+  logic        awready_q;
+  logic        wready_q;
+  logic        arready_q;
+  logic        bvalid_q;
+
+  // Drop every ready and response valid with rst_n, in the reset's first cycle too. The handshakes below are
+  // formed from these port signals, so none is taken in reset.
+  assign s_axil_awready = rst_n && awready_q;
+  assign s_axil_wready  = rst_n && wready_q;
+  assign s_axil_arready = rst_n && arready_q;
+  assign s_axil_bvalid  = rst_n && bvalid_q;
+  assign s_axil_rvalid  = rst_n && (read_state == READ_RESPOND);
 
   // Take address and data in either order, one write at a time
   assign address_take = s_axil_awready && s_axil_awvalid;
@@ -79,21 +91,21 @@ module sng_axil_slave
       address_held   <= 1'b0;
       data_held      <= 1'b0;
       write_pending  <= 1'b0;
-      s_axil_awready <= 1'b0;
-      s_axil_wready  <= 1'b0;
-      s_axil_bvalid  <= 1'b0;
+      awready_q      <= 1'b0;
+      wready_q       <= 1'b0;
+      bvalid_q       <= 1'b0;
       s_axil_bresp   <= RESP_OKAY;
     end else begin
       address_held   <= address_have && !write_start;
       data_held      <= data_have && !write_start;
       write_pending  <= write_start;
-      s_axil_awready <= !address_have && !write_pending && !response_open;
-      s_axil_wready  <= !data_have && !write_pending && !response_open;
+      awready_q      <= !address_have && !write_pending && !response_open;
+      wready_q       <= !data_have && !write_pending && !response_open;
       if (write_pending) begin
-        s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= reg_write_error ? RESP_SLVERR : RESP_OKAY;
+        bvalid_q     <= 1'b1;
+        s_axil_bresp <= reg_write_error ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
+        bvalid_q <= 1'b0;
       end
     end
   end
@@ -121,16 +133,16 @@ module sng_axil_slave
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_state     <= READ_IDLE;
-      s_axil_arready <= 1'b0;
+      read_state <= READ_IDLE;
+      arready_q  <= 1'b0;
     end else begin
-      s_axil_arready <= 1'b0;
+      arready_q <= 1'b0;
       unique case (read_state)
         READ_IDLE: begin
           if (read_accept) begin
             read_state <= READ_LOOKUP;
           end else begin
-            s_axil_arready <= 1'b1;
+            arready_q <= 1'b1;
           end
         end
         READ_LOOKUP: begin
@@ -138,8 +150,8 @@ module sng_axil_slave
         end
         READ_RESPOND: begin
           if (s_axil_rready) begin
-            read_state     <= READ_IDLE;
-            s_axil_arready <= 1'b1;
+            read_state <= READ_IDLE;
+            arready_q  <= 1'b1;
           end
         end
         default: begin
@@ -148,7 +160,5 @@ module sng_axil_slave
       endcase
     end
   end
-
-  assign s_axil_rvalid = (read_state == READ_RESPOND);
 
 endmodule

@@ -412,7 +412,8 @@ module sng_nav_pub
     end
   end
 
-  assign m_nav_tvalid = out_valid_q;
+  // Hold tvalid low from the first cycle of a reset
+  assign m_nav_tvalid = rst_n && out_valid_q;
   assign m_nav_tdata  = out_msg_q;
 
 endmodule

@@ -97,6 +97,7 @@ module sng_regs
   logic        [  REG_DATA_W-1:0]                  write_mask;
   logic        [  REG_DATA_W-1:0]                  write_bits;
   logic        [   IRQ_COUNT-1:0]                  irq_clear;
+  logic                                            irq_q;
 
   // Table window
   logic                                            cmd_write;
@@ -322,12 +323,15 @@ module sng_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
-      irq        <= 1'b0;
+      irq_q      <= 1'b0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_source;
-      irq        <= |(irq_status & irq_enable);
+      irq_q      <= |(irq_status & irq_enable);
     end
   end
+
+  // Hold irq low from the first cycle of a reset
+  assign irq = rst_n && irq_q;
 
   // Table window
   assign cmd_write  = reg_write && is_register(reg_write_addr, REG_TBL_CMD);

@@ -37,11 +37,12 @@ module sng_trigger_merge
   logic [     REQ_W-1:0] grant_index;
   logic [     REQ_W-1:0] pointer;
   logic                  load;
+  logic                  out_valid_q;
 
   assign request = {verdict_valid, lane_valid};
 
   // Output register takes a message whenever it is empty or being emptied
-  assign load = !m_trig_tvalid || m_trig_tready;
+  assign load = !out_valid_q || m_trig_tready;
 
   // Round-robin from the pointer: first request at or above it, else the first overall
   logic [REQUESTERS-1:0] upper;
@@ -93,9 +94,9 @@ module sng_trigger_merge
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_trig_tvalid <= 1'b0;
+      out_valid_q <= 1'b0;
     end else if (load) begin
-      m_trig_tvalid <= |grant;
+      out_valid_q <= |grant;
     end
   end
 
@@ -108,7 +109,9 @@ module sng_trigger_merge
     end
   end
 
-  assign m_trig_tdata = out_msg;
+  // Hold tvalid low from the first cycle of a reset, so that no message leaves a block in reset
+  assign m_trig_tvalid = rst_n && out_valid_q;
+  assign m_trig_tdata  = out_msg;
 
   // A message leaves the stream
   assign sent         = m_trig_tvalid && m_trig_tready;

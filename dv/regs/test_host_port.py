@@ -9,8 +9,8 @@ from cocotb.utils import get_sim_time
 
 import regs
 from formats import ID_VALUE
-from harness import quiet_sideband
-from host_port import OKAY, SLVERR, HostPortChecker, sample
+from harness import ResetCheckedPort, quiet_sideband
+from host_port import OKAY, SLVERR, sample
 
 REQUEST_FIELDS = {"aw": ("awaddr", "awprot"), "w": ("wdata", "wstrb"), "ar": ("araddr", "arprot")}
 SCRATCH = ["TBL_DATA0", "TBL_DATA1", "TBL_DATA2", "TBL_DATA3", "TBL_DATA4", "TBL_DATA5", "HASH_SEED_LO",
@@ -137,7 +137,7 @@ class PortMaster:
             self.stepped.set()
             self.stepped.clear()
 
-            # A handshake in reset is dropped by the port, so the item is offered again
+            # Take nothing in a reset cycle, so the item is offered again after it
             await ReadOnly()
             in_reset = sample(self.dut.rst_n) != 1
             for channel in REQUEST_FIELDS:
@@ -243,7 +243,7 @@ async def begin(dut, reset_cycles=4):
     quiet_harness(dut)
     Clock(dut.clk, PERIOD_NS, unit="ns").start()
     master = PortMaster(dut)
-    checker = HostPortChecker(dut, cycle_now).start()
+    checker = ResetCheckedPort(dut, cycle_now).start()
     await master.next_cycle(reset_cycles)
     dut.rst_n.value = 1
     dut.init_done.value = 1
@@ -305,17 +305,17 @@ async def test_port_first_cycle_after_reset(dut):
 
 @cocotb.test()
 async def test_port_reset_discards(dut):
-    """Handshakes in reset are dropped, and a half-taken write and the responses owed are lost."""
+    """Nothing is taken in reset, and a half-taken write and the responses owed are lost."""
     master, checker, image = await begin(dut)
     data0, data1 = regs.BY_NAME["TBL_DATA0"].offset, regs.BY_NAME["TBL_DATA1"].offset
     await master.next_cycle(3)
 
-    # Offer a write and a read in a one-cycle reset while the readies are still high
+    # Offer a write and a read in a one-cycle reset of an idle port
     dut.rst_n.value = 0
     master.write(data0, 0xDEAD)
     master.read(data0)
     await ReadOnly()
-    assert readies(dut) == (1, 1, 1), f"readies {readies(dut)} in the first cycle of a reset of an idle port"
+    assert readies(dut) == (0, 0, 0), f"readies {readies(dut)} in the first cycle of a reset of an idle port"
     await master.next_cycle()
     dut.rst_n.value = 1
     master.abandon()
@@ -324,7 +324,8 @@ async def test_port_reset_discards(dut):
     await master.next_cycle(10)
     assert not checker.writes and not checker.b and not checker.r, "an access of the reset cycle went on"
     assert await read_back(master, checker, ["TBL_DATA0"]) == [0], "the write of the reset cycle landed"
-    dut._log.info("write and read offered in a one-cycle reset are dropped (%d handshakes)", len(checker.discarded))
+    assert not checker.discarded, f"handshakes in reset: {checker.discarded}"
+    dut._log.info("write and read offered only in a one-cycle reset are not taken")
 
     # Reset between the address and the data of a write
     master.send("aw", awaddr=data0)
@@ -351,12 +352,15 @@ async def test_port_reset_discards(dut):
     assert sample(dut.s_axil_bvalid) == 1 and sample(dut.s_axil_rvalid) == 1, "responses not waiting"
     await master.next_cycle()
     answered = (len(checker.b), len(checker.r))
-    await reset_pulse(master, 2)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    valids = (sample(dut.s_axil_bvalid), sample(dut.s_axil_rvalid))
+    assert valids == (0, 0), f"bvalid and rvalid {valids} in the first cycle of a reset"
+    await master.next_cycle(2)
+    dut.rst_n.value = 1
     master.abandon()
     await master.next_cycle(10)
     assert (len(checker.b), len(checker.r)) == answered, "a response outlived the reset"
-    dut._log.info("response valids high in the first cycle of the reset: %s",
-                  [name for _, name in checker.reset_valids] or "none")
     assert await read_back(master, checker, ["TBL_DATA0", "TBL_DATA1"]) == [0, 0]
     dut._log.info("responses owed at reset are lost")
 
@@ -365,11 +369,10 @@ async def test_port_reset_discards(dut):
     dut.rst_n.value = 0
     master.write(data1, 0x7777)
     master.read(regs.BY_NAME["ID"].offset)
-    for _ in range(5):
-        await master.next_cycle()
+    for _ in range(6):
         await ReadOnly()
-        assert readies(dut) == (0, 0, 0), f"readies {readies(dut)} after the first cycle of a reset"
-    await master.next_cycle()
+        assert readies(dut) == (0, 0, 0), f"readies {readies(dut)} in a cycle with rst_n low"
+        await master.next_cycle()
     dut.rst_n.value = 1
     release = master.cycle
     await master.drain()
@@ -381,9 +384,44 @@ async def test_port_reset_discards(dut):
 
 
 @cocotb.test()
+async def test_port_requests_over_reset_edge(dut):
+    """A write and a read offered in the cycle in which rst_n falls wait out the reset and complete after it."""
+    master, checker, image = await begin(dut)
+    gap_hold, ident = regs.BY_NAME["GAP_HOLD"].offset, regs.BY_NAME["ID"].offset
+    await master.next_cycle(3)
+    await ReadOnly()
+    assert readies(dut) == (1, 1, 1), f"readies {readies(dut)} on an idle port"
+    await master.next_cycle()
+
+    # Drop rst_n for two edges with every request offered from its first cycle
+    dut.rst_n.value = 0
+    master.write(gap_hold, 0x1234)
+    master.read(ident)
+    for index in range(2):
+        await ReadOnly()
+        replies = readies(dut) + (sample(dut.s_axil_bvalid), sample(dut.s_axil_rvalid))
+        assert replies == (0,) * 5, f"readies, bvalid and rvalid {replies} in cycle {index} of the reset"
+        await master.next_cycle()
+    dut.rst_n.value = 1
+    release = master.cycle
+    dut._log.info("readies, bvalid and rvalid low in both cycles of the reset")
+
+    # Take the held requests after the reset
+    await master.drain()
+    assert not checker.discarded, f"handshakes in reset: {checker.discarded}"
+    taken = (checker.aw[-1][0], checker.w[-1][0], checker.ar[-1][0])
+    assert taken == (release + 1,) * 3, f"held requests taken in cycles {taken}, expected {release + 1}"
+    assert checker.b[-1] == (release + 3, OKAY), f"write response {checker.b[-1]}, expected OKAY in {release + 3}"
+    assert checker.r[-1] == (release + 3, ID_VALUE, OKAY), f"read {checker.r[-1]}, expected ID in {release + 3}"
+    assert await read_back(master, checker, ["GAP_HOLD"]) == [0x1234], "write held over the reset lost"
+    dut._log.info("write and read held over the reset taken in the second cycle after it, GAP_HOLD 0x1234")
+    await finish(dut, master, checker, image)
+
+
+@cocotb.test()
 async def test_port_readies_within_cycle(dut):
-    """The readies are high on an idle port before any valid, and keep their value when a valid or rst_n moves
-    inside a cycle."""
+    """The readies are high on an idle port before any valid, keep their value when a valid moves inside a cycle,
+    and follow rst_n within the cycle."""
     master, checker, image = await begin(dut)
     await master.next_cycle()
     for step in range(4):
@@ -395,10 +433,12 @@ async def test_port_readies_within_cycle(dut):
         if step % 2 == 0:
             for channel in ("aw", "w", "ar"):
                 getattr(dut, f"s_axil_{channel}valid").value = 1
+            wanted = (1, 1, 1)
         else:
             dut.rst_n.value = 0
+            wanted = (0, 0, 0)
         await ReadOnly()
-        assert readies(dut) == (1, 1, 1), f"readies {readies(dut)} followed a change inside the cycle"
+        assert readies(dut) == wanted, f"readies {readies(dut)} inside the cycle, expected {wanted}"
         await Timer(2, unit="ns")
         for channel in ("aw", "w", "ar"):
             getattr(dut, f"s_axil_{channel}valid").value = 0
@@ -406,7 +446,7 @@ async def test_port_readies_within_cycle(dut):
         await ReadOnly()
         assert readies(dut) == (1, 1, 1), f"readies {readies(dut)} after the change was undone"
         await master.next_cycle()
-    dut._log.info("readies stay high on an idle port and ignore valids and rst_n inside a cycle")
+    dut._log.info("readies stay high on an idle port, ignore valids inside a cycle and follow rst_n")
 
     # With the address held for its data, the address ready stays low whatever the valids do
     master.send("aw", awaddr=regs.BY_NAME["TBL_DATA2"].offset)

@@ -8,8 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 import regs
-from harness import quiet_sideband
-from host_port import HostPortChecker
+from harness import ResetCheckedPort, quiet_sideband
 
 HOST_PORTS = 15
 REQ_W = 18 + 2 + 4 + 16 + 192
@@ -245,7 +244,7 @@ async def start(dut, init_done=1):
     for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arprot",
                  "arvalid", "rready"):
         getattr(dut, f"s_axil_{name}").value = 0
-    HostPortChecker(dut, fatal=True).start()
+    ResetCheckedPort(dut, fatal=True).start()
     await ClockCycles(dut.clk, 5)
     dut.rst_n.value = 1
     dut.init_done.value = init_done
@@ -573,6 +572,33 @@ async def test_interrupts(dut):
     await raw_write(dut, status_addr, 0xFF)
     assert await raw_read(dut, status_addr) == 0
     dut._log.info("event wins over clear")
+
+
+@cocotb.test()
+async def test_irq_in_reset(dut):
+    """irq falls in the first cycle with rst_n low, stays low through the reset and comes back clear."""
+    await start(dut)
+    track_gap = 1 << regs.TRACK_EVENTS.index("GAP")
+    await raw_write(dut, regs.BY_NAME["IRQ_ENABLE"].offset, regs.IRQ["GAP"])
+    await pulse(dut, "track_events", track_gap)
+    await ClockCycles(dut.clk, 3)
+    await ReadOnly()
+    assert int(dut.irq.value) == 1, "irq low with GAP raised and enabled"
+    await RisingEdge(dut.clk)
+
+    # Hold rst_n low for two edges
+    dut.rst_n.value = 0
+    for index in range(2):
+        await ReadOnly()
+        assert int(dut.irq.value) == 0, f"irq high in cycle {index} of the reset"
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(3):
+        await ReadOnly()
+        assert int(dut.irq.value) == 0, "irq high after the reset"
+        await RisingEdge(dut.clk)
+    assert await raw_read(dut, regs.BY_NAME["IRQ_STATUS"].offset) == 0, "IRQ_STATUS kept over the reset"
+    dut._log.info("irq low in every cycle of the reset and clear after it")
 
 
 @cocotb.test()
@@ -907,7 +933,7 @@ async def test_reset_edges(dut):
     Clock(dut.clk, 10, unit="ns").start()
     quiet_sideband(dut)
     Watchdog(dut)
-    HostPortChecker(dut, fatal=True).start()
+    ResetCheckedPort(dut, fatal=True).start()
     gap_hold = regs.BY_NAME["GAP_HOLD"].offset
 
     # Requests held through reset are not taken

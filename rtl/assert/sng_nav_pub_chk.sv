@@ -68,6 +68,10 @@ module sng_nav_pub_chk
   a_out_order :
   assert property (m_nav_tvalid |-> m_nav_basket == next_basket_q);
 
+  // No message from the first cycle of a reset
+  a_no_valid_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !m_nav_tvalid);
+
 endmodule
 
 bind sng_nav_pub sng_nav_pub_chk u_chk (

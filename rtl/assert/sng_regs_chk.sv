@@ -24,6 +24,7 @@ module sng_regs_chk
     input logic                       s_axil_rvalid,
     input logic                       s_axil_rready,
     input logic                       reg_write,
+    input logic                       irq,
     input logic      [HOST_PORTS-1:0] host_req_valid,
     input logic      [HOST_PORTS-1:0] host_req_ready,
     input host_req_t                  host_req,
@@ -59,12 +60,12 @@ module sng_regs_chk
   logic write_start;
   logic read_open;
   logic reset_q;
+  logic lookback_off;
   logic host_waiting;
 
-  // Count no handshake of a reset cycle, because the port discards it
-  assign aw_fire = rst_n && s_axil_awvalid && s_axil_awready;
-  assign w_fire = rst_n && s_axil_wvalid && s_axil_wready;
-  assign ar_fire = rst_n && s_axil_arvalid && s_axil_arready;
+  assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign w_fire = s_axil_wvalid && s_axil_wready;
+  assign ar_fire = s_axil_arvalid && s_axil_arready;
   assign b_fire = s_axil_bvalid && s_axil_bready;
   assign r_fire = s_axil_rvalid && s_axil_rready;
   assign host_waiting = |(host_req_valid & ~host_req_ready);
@@ -73,6 +74,12 @@ module sng_regs_chk
   always_ff @(posedge clk) begin
     reset_q <= !rst_n;
   end
+
+  // Turn off every property that looks at an earlier cycle in the first cycle after a reset as well, because after
+  // a reset of one edge the cycle before it still holds the values from before the reset. disable iff reads current
+  // values, which for an rst_n driven at the clock edge already belong to the next cycle, so the condition goes
+  // through $sampled.
+  assign lookback_off = !rst_n || reset_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,10 +110,14 @@ module sng_regs_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  // Nothing is accepted in reset, nothing is answered after it
+  // Nothing is accepted, answered or raised in reset, from its first cycle, and nothing is answered after it
   a_no_ready_in_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !s_axil_awready && !s_axil_wready
+  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready
                                          && !s_axil_arready);
+  a_no_response_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+  a_no_irq_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !irq);
   a_no_write_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !reg_write);
   a_idle_after_reset :
@@ -116,29 +127,32 @@ module sng_regs_chk
 
   // Master holds its requests
   a_aw_held :
-  assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  assert property (disable iff ($sampled(lookback_off))
+    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
   a_w_held :
-  assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+  assert property (disable iff ($sampled(lookback_off)) s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
       s_axil_wstrb
   ));
   a_ar_held :
-  assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+  assert property (disable iff ($sampled(lookback_off))
+    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
 
-  // Readies are high exactly while their channel is free
+  // Readies are high exactly while their channel is free and rst_n is high
   a_aw_ready :
-  assert property (s_axil_awready == (!reset_q && !address_open));
+  assert property (s_axil_awready == (rst_n && !reset_q && !address_open));
   a_w_ready :
-  assert property (s_axil_wready == (!reset_q && !data_open));
+  assert property (s_axil_wready == (rst_n && !reset_q && !data_open));
   a_ar_ready :
-  assert property (s_axil_arready == (!reset_q && !read_open));
+  assert property (s_axil_arready == (rst_n && !reset_q && !read_open));
 
   // Responses stay until taken
   a_b_held :
-  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  assert property (disable iff ($sampled(lookback_off))
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_held :
-  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+  assert property (disable iff ($sampled(lookback_off)) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
@@ -156,15 +170,15 @@ module sng_regs_chk
   a_r_after_read :
   assert property (s_axil_rvalid |-> read_open);
   a_write_answered :
-  assert property (write_start |-> ##WRITE_RESPONSE_CYCLES s_axil_bvalid);
+  assert property (disable iff ($sampled(lookback_off)) write_start |-> ##WRITE_RESPONSE_CYCLES s_axil_bvalid);
   a_write_made :
-  assert property (write_start |=> reg_write);
+  assert property (disable iff ($sampled(lookback_off)) write_start |=> reg_write);
   a_write_once :
-  assert property (reg_write |-> $past(write_start));
+  assert property (disable iff ($sampled(lookback_off)) reg_write |-> $past(write_start));
   a_b_after_made :
-  assert property ($rose(s_axil_bvalid) |-> $past(reg_write));
+  assert property (disable iff ($sampled(lookback_off)) $rose(s_axil_bvalid) |-> $past(reg_write));
   a_read_answered :
-  assert property (ar_fire |-> ##READ_RESPONSE_CYCLES s_axil_rvalid);
+  assert property (disable iff ($sampled(lookback_off)) ar_fire |-> ##READ_RESPONSE_CYCLES s_axil_rvalid);
   a_resp_code :
   assert property (s_axil_bvalid |-> (s_axil_bresp == 2'b00) || (s_axil_bresp == 2'b10));
 
@@ -174,7 +188,7 @@ module sng_regs_chk
   a_unit_after_init :
   assert property (|host_req_valid |-> init_done);
   a_unit_held :
-  assert property (host_waiting |=> (|host_req_valid && $stable(
+  assert property (disable iff ($sampled(lookback_off)) host_waiting |=> (|host_req_valid && $stable(
       host_req_valid
   ) && $stable(
       host_req
@@ -202,7 +216,7 @@ module sng_regs_chk
   a_note_request_word :
   assert property (|host_req_valid |-> host_req == note_cmd);
   a_note_stable :
-  assert property (note_busy |-> $stable(note_cmd) || !$past(note_busy));
+  assert property (disable iff ($sampled(lookback_off)) note_busy |-> $stable(note_cmd) || !$past(note_busy));
 
   // Scrub holds: every request waits for the verdict a cycle after its announcement, and a held one stays busy
   logic sent;
@@ -223,11 +237,12 @@ module sng_regs_chk
   a_announced_not_sent :
   assert property (note_valid |-> !sent);
   a_sent_after_verdict :
-  assert property (sent && !$past(sent) |-> $past(verdict_q && !note_hold));
+  assert property (disable iff ($sampled(lookback_off)) sent && !$past(sent) |-> $past(verdict_q && !note_hold));
   a_held_not_sent :
-  assert property (verdict_q && !sent && note_hold |=> !sent);
+  assert property (disable iff ($sampled(lookback_off)) verdict_q && !sent && note_hold |=> !sent);
   a_held_then_sent :
-  assert property (verdict_q && !sent && !note_hold |=> sent || !note_busy || owed_wait);
+  assert property (disable iff ($sampled(lookback_off))
+    verdict_q && !sent && !note_hold |=> sent || !note_busy || owed_wait);
 
   // A port that owes a late answer gets no request until the answer has come
   a_owed_port_quiet :
@@ -237,11 +252,11 @@ module sng_regs_chk
 
   // ECC status: rebuild pulses once for each clear of a set bit, a meeting error keeps it set
   a_rebuild_after_clear :
-  assert property (ecc_rebuild |-> $past(ecc_status_clear && ecc_status));
+  assert property (disable iff ($sampled(lookback_off)) ecc_rebuild |-> $past(ecc_status_clear && ecc_status));
   a_rebuild_pulse :
-  assert property (ecc_rebuild |=> !ecc_rebuild);
+  assert property (disable iff ($sampled(lookback_off)) ecc_rebuild |=> !ecc_rebuild);
   a_status_kept :
-  assert property (ecc_sticky_found |=> ecc_status);
+  assert property (disable iff ($sampled(lookback_off)) ecc_sticky_found |=> ecc_status);
 
   // Injection rides only on a write, insert or delete
   a_flip_on_write :
@@ -271,9 +286,10 @@ module sng_regs_chk
   end
 
   c_ecc_basis_sets_status :
-  cover property (ecc_basis_status && !ecc_status ##1 ecc_status);
+  cover property (disable iff ($sampled(lookback_off)) ecc_basis_status && !ecc_status ##1 ecc_status);
   c_ecc_basis_without_price :
-  cover property (ecc_basis_quiet && !ecc_sticky_found && !ecc_status ##1 !ecc_status);
+  cover property (disable iff ($sampled(lookback_off))
+    ecc_basis_quiet && !ecc_sticky_found && !ecc_status ##1 !ecc_status);
 
 endmodule
 
@@ -298,6 +314,7 @@ bind sng_regs sng_regs_chk u_sng_regs_chk (
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
     .reg_write     (reg_write),
+    .irq           (irq),
     .host_req_valid(host_req_valid),
     .host_req_ready(host_req_ready),
     .host_req      (host_req),

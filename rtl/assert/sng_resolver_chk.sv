@@ -71,6 +71,10 @@ module sng_resolver_chk
       m_trig_tdata
   ));
 
+  // No trigger stream message from the first cycle of a reset
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_trig_tvalid);
+
   a_sent_matches_output :
   assert property (@(posedge clk) disable iff (!rst_n)
     trig_sent_valid == (out_take && (out_msg.kind == MSG_TRIGGER)));
