@@ -111,7 +111,7 @@ class SymbolAddressHighBitsTest(SymbolWindowTest):
 
 @pyuvm.test()
 class SymbolUncorrectableStatusTest(SymbolWindowTest):
-    """Search, delete, insert and read that meet a place with two flipped bits all end with ECC_ERROR."""
+    """Every search, delete, insert and read that meets a place with two flipped bits ends with ECC_ERROR."""
 
     flipped = (5, 60)
 
@@ -137,9 +137,10 @@ class SymbolUncorrectableStatusTest(SymbolWindowTest):
         await self.expect_ecc("after the spoiling write")
 
         # Each command reads the bad place once
-        for step, op, data in (("search of the first ID", OP_READ, first), ("delete of the first ID", OP_DELETE, first),
-                               ("insert of the third ID", OP_INSERT, entry_word(third, 13, valid=False)),
-                               ("read of the bad place", OP_READ, None)):
+        steps = (("search of the first ID", OP_READ, first), ("delete of the first ID", OP_DELETE, first),
+                 ("insert of the third ID", OP_INSERT, entry_word(third, 13, valid=False)),
+                 ("read of the bad place", OP_READ, None), ("search of the second ID", OP_READ, second))
+        for step, op, data in steps:
             address = bad if data is None else (SEARCH if op == OP_READ else 0)
             await self.symbol(op, address, slice_index, data or 0, label=step)
             try:
