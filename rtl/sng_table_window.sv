@@ -106,6 +106,11 @@ module sng_table_window
   logic                              legal;
   logic                              unused;
 
+  // Every symbol address is taken, which is right only while the place number fills the bits below the ignored ones
+  if ((SYMBOL_PLACES != (1 << $clog2(SYMBOL_PLACES))) || ($clog2(SYMBOL_PLACES) > SYMBOL_BY_ID)) begin : g_symbol_check
+    $error("SYMBOL_PLACES must be a power of two that fits below the search bit");
+  end
+
   // Check the kind and group of one entry. Kind 3 is never stored, an FX entry binds a foreign group and the ETF
   // entry sits in the dollar group.
   function automatic logic entry_allowed(input entry_kind_e kind, input logic [GROUP_W-1:0] entry_group);
@@ -130,9 +135,10 @@ module sng_table_window
     result = '{legal: 1'b0, background: 1'b0, port: '0};
 
     unique case (table_sel)
+      // Bits 14:12 of a symbol address are ignored
       TBL_SYMBOL: begin
-        result.port = HOST_PORT_W'(HP_LOOKUP) + slice_port;
-        result.legal = !read_or_write || (32'(addr[SYMBOL_BY_ID-1:0]) < SYMBOL_PLACES);
+        result.port  = HOST_PORT_W'(HP_LOOKUP) + slice_port;
+        result.legal = 1'b1;
       end
       TBL_LEG_CONFIG, TBL_LEG_STATE, TBL_LEG_BASIS: begin
         result.port  = HOST_PORT_W'(HP_LEG) + slice_port;

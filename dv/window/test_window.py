@@ -1,4 +1,5 @@
-"""Table window testbench: the entry rule of list and scrub list writes, table bounds and basket group reads."""
+"""Table window testbench: the entry rule of list and scrub list writes, table bounds, basket group reads and the
+symbol table's ignored address bits."""
 
 import random
 
@@ -8,16 +9,19 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from fanout.fanout_model import ENTRY, Layout
 
-OP_READ, OP_WRITE = 0, 1
+OP_READ, OP_WRITE, OP_INSERT, OP_DELETE = 0, 1, 2, 3
+TBL_SYMBOL = 0
 TBL_LIST0, TBL_LIST1, TBL_BASKET_INIT, TBL_SCRUB_LIST0, TBL_SCRUB_LIST1 = 3, 4, 6, 7, 8
 ENTRY_NORMAL, ENTRY_ETF, ENTRY_FX, ENTRY_NEVER = 0, 1, 2, 3
 GROUPS = 8
 SLICES = 4
-HP_FANOUT, HP_SCRUB = 2 * SLICES, 3 * SLICES + 1
+HP_LOOKUP, HP_FANOUT, HP_SCRUB = 0, 2 * SLICES, 3 * SLICES + 1
 LIST_ROWS = 6144
 SCRUB_ENTRIES = 40960
 BASKET_READS = 1024 * 4 * GROUPS
 DATA_WORDS = 6
+SEARCH = 1 << 15
+HOST_RSP_W = 194
 
 CMD = Layout(("reserved_high", 6), ("slice", 2), ("reserved_low", 2), ("op", 2), ("table", 4), ("addr", 16))
 HOST_REQ = Layout(("flip_valid", 1), ("flip_two", 1), ("bit0", 8), ("bit1", 8), ("op", 2), ("table", 4),
@@ -235,3 +239,46 @@ async def test_bounds_and_groups(dut):
     error, sent, _ = await env.command(TBL_BASKET_INIT, OP_READ, BASKET_READS)
     assert error == 1 and not sent
     dut._log.info("basket reads name their group")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_symbol_high_bits(dut):
+    """Every symbol table command reaches its slice's lookup unit whatever address bits 14:12 hold, an armed
+    injection is used by a write with them set, and the unit's ERROR and ECC_ERROR become the command's status."""
+    env = WindowEnv(dut)
+    await env.start()
+    rng = random.Random(34)
+    for op, search in ((OP_READ, 0), (OP_READ, SEARCH), (OP_WRITE, 0), (OP_WRITE, SEARCH), (OP_INSERT, 0),
+                       (OP_DELETE, 0)):
+        for high in range(8):
+            slice_index = rng.randrange(SLICES)
+            addr = search | high << 12 | rng.randrange(4096)
+            word = rng.getrandbits(77)
+            error, sent, notes = await env.command(TBL_SYMBOL, op, addr, word, slice_index)
+            label = f"op {op} address {addr:#06x}"
+            assert error == 0 and notes == 1, f"{label}: error {error}, {notes} announcements"
+            assert len(sent) == 1 and sent[0]["ports"] == [HP_LOOKUP + slice_index], f"{label}: sent {sent}"
+            assert (sent[0]["table"], sent[0]["op"], sent[0]["addr"], sent[0]["wdata"]) == (TBL_SYMBOL, op, addr, word)
+    dut._log.info("every symbol operation taken with address bits 14:12 set")
+
+    # An armed injection goes with a write whose bits 14:12 are set
+    dut.inject_armed.value = 1
+    dut.inject_table.value = TBL_SYMBOL
+    dut.inject_flip.value = (1 << 17) | (1 << 16) | (9 << 8) | 70
+    env.injections = 0
+    error, sent, _ = await env.command(TBL_SYMBOL, OP_WRITE, 5 << 12 | 0x123, 1 << 76)
+    assert error == 0 and env.injections == 1, f"error {error}, {env.injections} injections used"
+    assert (sent[0]["flip_valid"], sent[0]["flip_two"], sent[0]["bit0"], sent[0]["bit1"]) == (1, 1, 9, 70), sent
+    dut.inject_armed.value = 0
+    dut.inject_flip.value = 0
+
+    # The unit's status bits pass through for a search, an insert and a delete
+    for op, search, unit_error, unit_ecc in ((OP_READ, SEARCH, 1, 1), (OP_READ, SEARCH, 0, 1), (OP_INSERT, 0, 0, 1),
+                                            (OP_DELETE, 0, 1, 1), (OP_DELETE, 0, 1, 0)):
+        slice_index = rng.randrange(SLICES)
+        dut.host_rsp.value = (unit_ecc << 1 | unit_error) << (192 + HOST_RSP_W * (HP_LOOKUP + slice_index))
+        error, _, _ = await env.command(TBL_SYMBOL, op, search | 3 << 12, rng.getrandbits(64), slice_index)
+        assert (error, int(dut.ecc_error.value)) == (unit_error, unit_ecc), \
+            f"op {op}: error {error}, ECC error {dut.ecc_error.value}, unit gave {unit_error}, {unit_ecc}"
+    dut.host_rsp.value = 0
+    dut._log.info("ERROR and ECC_ERROR of the lookup unit passed through")

@@ -66,6 +66,12 @@ module sng_table_window_cov
     end
   end
 
+  // Symbol command taken with the ignored address bits set
+  c_symbol_ignored_bits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  done && !error && (cmd.table_sel == TBL_SYMBOL)
+                  && (cmd.addr[SYMBOL_BY_ID-1:$clog2(SYMBOL_PLACES)] != '0));
+
   // Command withdrawn at the time limit
   c_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) done && timeout);
