@@ -1277,7 +1277,9 @@ the memory and sets the ``ECC_UNCORRECTABLE`` interrupt. ``ECC_UNCORR_LOG`` hold
    * - symbol table
      - host command
      - an insert counts the place as held, and a search or delete never matches it, until a symbol write at the place
-       rewrites it
+       rewrites it. A search, delete or insert reads all four places of its ID's buckets, and an insert that searches a
+       path also reads both places of every bucket the search reaches, so a bad place among them ends the command with
+       ``ECC_ERROR``
    * - scrubber list or basket word
      - pass
      - the pass ends without a check, waits for a drain barrier and the scrubber goes on with the next basket, and a

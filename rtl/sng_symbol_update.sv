@@ -78,6 +78,7 @@ module sng_symbol_update
   logic            [     SYM_WAYS-1:0][SYM_SLOTS-1:0] ram_bad;
   logic                                              data_state;
   logic                                              settle;
+  logic                                              read_bad;
 
   // Request decode
   logic                                              accept;
@@ -157,6 +158,7 @@ module sng_symbol_update
   assign settle = data_state && !use_fixed_q && (|(table_dirty & {{SYM_SLOTS{read_ways_q[1]}},
                                                                    {SYM_SLOTS{read_ways_q[0]}}}));
   assign table_check = data_state && !use_fixed_q;
+  assign read_bad = |(ram_bad & {{SYM_SLOTS{read_ways_q[1]}}, {SYM_SLOTS{read_ways_q[0]}}});
 
   always_comb begin
     ram_code = use_fixed_q ? table_fixed : table_rdata;
@@ -439,7 +441,8 @@ module sng_symbol_update
     end
   end
 
-  // Form the response
+  // Form the response. A search, delete or insert keeps the ECC error of every bucket it read, so the command ends
+  // with it even when a later step reads clean words.
   always_ff @(posedge clk) begin
     unique case (state_q)
       ST_IDLE: begin
@@ -459,7 +462,7 @@ module sng_symbol_update
       end
       ST_FIND: begin
         rsp_error_q <= (op_q == HOST_INSERT) ? (!(|match) && !(|empty) && dead_end) : !(|match);
-        rsp_ecc_error_q <= 1'b0;
+        rsp_ecc_error_q <= rsp_ecc_error_q || read_bad;
         rsp_data_q <= '{
             existed: |match,
             moves: '0,
@@ -472,12 +475,11 @@ module sng_symbol_update
       end
       ST_WALK_CHECK: begin
         rsp_error_q <= 1'b1;
-        rsp_ecc_error_q <= 1'b0;
+        rsp_ecc_error_q <= rsp_ecc_error_q || read_bad;
         rsp_data_q <= '{existed: 1'b0, moves: moves_q, loc: '0, entry: '0};
       end
       ST_PLACE: begin
         rsp_error_q <= 1'b0;
-        rsp_ecc_error_q <= 1'b0;
         rsp_data_q <= '{existed: 1'b0, moves: moves_q, loc: target_q, entry: own_entry_q};
       end
       default: ;

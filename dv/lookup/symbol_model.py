@@ -67,7 +67,9 @@ class HashSolver:
 class SymbolTable:
     """Stored code words of the table and the host operations, with the victim rule of the specification.
 
-    A place reads as None when empty, BAD when its word has an uncorrectable error, or (ID, leg).
+    A place reads as None when empty, BAD when its word has an uncorrectable error, or (ID, leg). A search, delete
+    or insert reports an ECC error when a bucket that it reads holds a BAD place: both home buckets, and every
+    bucket that an insert's walk reads.
     """
 
     def __init__(self):
@@ -126,6 +128,12 @@ class SymbolTable:
         homes = self.homes(ident)
         return [(way, homes[way], slot) for way in range(WAYS) for slot in range(SLOTS)]
 
+    def bucket_bad(self, way, bucket):
+        return any(self.read((way, bucket, slot)) is BAD for slot in range(SLOTS))
+
+    def home_bad(self, ident):
+        return any(self.bucket_bad(way, bucket) for way, bucket in enumerate(self.homes(ident)))
+
     def find(self, ident):
         for loc in self.places(ident):
             entry = self.read(loc)
@@ -144,44 +152,52 @@ class SymbolTable:
         return sum(entry is not None and entry is not BAD
                    for way in self.ways for bucket in way for entry in bucket)
 
+    def search(self, ident):
+        """Returns (error, loc, ECC error)."""
+        loc = self.find(ident)
+        return loc is None, loc, self.home_bad(ident)
+
     def delete(self, ident, flips=()):
-        """Returns (error, loc, old entry)."""
+        """Returns (error, loc, old entry, ECC error)."""
+        ecc_error = self.home_bad(ident)
         loc = self.find(ident)
         if loc is None:
-            return True, None, None
+            return True, None, None, ecc_error
         old = self.read(loc)
         self.write_place(loc, 0, flips)
-        return False, loc, old
+        return False, loc, old, ecc_error
 
     def write(self, loc, data, flips=()):
         self.write_place(loc, data, flips)
 
     def insert(self, ident, leg, flips=()):
-        """Returns (error, existed, loc, moves)."""
+        """Returns (error, existed, loc, moves, ECC error)."""
+        ecc_error = self.home_bad(ident)
         loc = self.find(ident)
         if loc is not None:
             self.write_place(loc, pack_entry((ident, leg)), flips)
-            return False, True, loc, 0
+            return False, True, loc, 0, ecc_error
         for loc in self.places(ident):
             if self.read(loc) is None:
                 self.write_place(loc, pack_entry((ident, leg)), flips)
-                return False, False, loc, 0
+                return False, False, loc, 0, ecc_error
 
         # Walk from way 0; victim k prefers slot bit 1 of k and never takes a place already on the path or a bad one
         homes = self.homes(ident)
         path = []
         way, bucket = 0, homes[0]
         while True:
+            ecc_error = ecc_error or self.bucket_bad(way, bucket)
             if path:
                 free = [slot for slot in range(SLOTS) if self.read((way, bucket, slot)) is None]
                 if free:
                     target = (way, bucket, free[0])
                     break
                 if len(path) == MAX_MOVES:
-                    return True, False, None, len(path)
+                    return True, False, None, len(path), ecc_error
             taken = [(way, bucket, slot) in path or self.read((way, bucket, slot)) is BAD for slot in range(SLOTS)]
             if all(taken):
-                return True, False, None, len(path)
+                return True, False, None, len(path), ecc_error
             slot = (len(path) >> 1) & 1
             if taken[slot]:
                 slot ^= 1
@@ -195,7 +211,7 @@ class SymbolTable:
             self.write_place(target, pack_entry(self.read(source)))
             target = source
         self.write_place(target, pack_entry((ident, leg)), flips)
-        return False, False, target, len(path)
+        return False, False, target, len(path), ecc_error
 
 
 def pack_entry(entry):

@@ -14,6 +14,7 @@ ECC_MEM_SYMBOL = 3
 EV_SLICE_LOOKUP_MISS, EV_SLICE_INSERT_FAIL = 0, 1
 WATCHDOG_CYCLES = 5000
 FORCE_WAIT = 64
+SEARCH = 1 << 15
 ID_MASK = (1 << 64) - 1
 
 
@@ -292,10 +293,11 @@ class Bench:
     async def insert(self, ident, leg, flips=()):
         old = self.model.lookup(ident)
         self.pending[ident] = {old, leg}
-        error, existed, loc, moves = self.model.insert(ident, leg, flips)
+        error, existed, loc, moves, ecc_error = self.model.insert(ident, leg, flips)
         rsp = await self.host(HOST_INSERT, wdata=(leg << 64) | ident, flips=flips)
         del self.pending[ident]
         assert rsp["error"] == int(error), f"insert {ident:#x}: error {rsp['error']} want {error}"
+        assert rsp["ecc_error"] == int(ecc_error), f"insert {ident:#x}: ECC error {rsp['ecc_error']} want {ecc_error}"
         if error:
             return rsp
         assert rsp["existed"] == int(existed), f"insert {ident:#x}: existed {rsp['existed']}"
@@ -305,12 +307,22 @@ class Bench:
 
     async def delete(self, ident, flips=()):
         self.pending[ident] = {self.model.lookup(ident), None}
-        error, loc, old = self.model.delete(ident, flips)
+        error, loc, old, ecc_error = self.model.delete(ident, flips)
         rsp = await self.host(HOST_DELETE, wdata=ident, flips=flips)
         del self.pending[ident]
         assert rsp["error"] == int(error), f"delete {ident:#x}: error {rsp['error']} want {error}"
+        assert rsp["ecc_error"] == int(ecc_error), f"delete {ident:#x}: ECC error {rsp['ecc_error']} want {ecc_error}"
         if not error:
             assert rsp["loc"] == loc and rsp["leg"] == old[1], f"delete {ident:#x}: {rsp}"
+        return rsp
+
+    async def search(self, ident):
+        error, loc, ecc_error = self.model.search(ident)
+        rsp = await self.host(HOST_READ, addr=SEARCH, wdata=ident)
+        assert rsp["error"] == int(error), f"search {ident:#x}: error {rsp['error']} want {error}"
+        assert rsp["ecc_error"] == int(ecc_error), f"search {ident:#x}: ECC error {rsp['ecc_error']} want {ecc_error}"
+        if not error:
+            assert rsp["loc"] == loc and rsp["existed"] == 1 and rsp["id"] == ident, f"search {ident:#x}: {rsp}"
         return rsp
 
     async def read_loc(self, loc):
@@ -1058,10 +1070,10 @@ async def test_ecc_double_errors(dut):
 
     rsp = await bench.read_loc(bad_loc)
     assert rsp["ecc_error"] == 1 and rsp["entry"] == bench.model.stored_data(bad_loc), f"read of bad place: {rsp}"
-    rsp = await bench.host(HOST_READ, addr=1 << 15, wdata=bad)
-    assert rsp["error"] == 1 and rsp["ecc_error"] == 0
+    rsp = await bench.search(bad)
+    assert rsp["error"] == 1 and rsp["ecc_error"] == 1
     rsp = await bench.delete(bad)
-    assert rsp["error"] == 1
+    assert rsp["error"] == 1 and rsp["ecc_error"] == 1
     dut._log.info("read returns the stored bits with ECC_ERROR, search and delete never match the bad place")
 
     # Inserts count the bad place as held
@@ -1119,6 +1131,60 @@ async def test_ecc_double_errors(dut):
     await bench.check_table()
     bench.finish()
     dut._log.info("table matches the model, %d lost records in all", bench.lost_seen)
+
+
+@cocotb.test()
+async def test_ecc_commands_over_bad_place(dut):
+    """A search, delete or insert that reads a place with an uncorrectable error ends with ECC_ERROR, whether the
+    place is in a home bucket or in a bucket read by an insert's walk."""
+    bench = await setup(dut, 141)
+    solver = bench.solver
+
+    # Two IDs of one bucket pair in way 0, the first rewritten with two flipped bits
+    home0, home1 = 700, 701
+    first, second, third = (solver.solve(home0, home1) for _ in range(3))
+    await bench.insert(first, 1)
+    await bench.insert(second, 2)
+    bad_loc = (0, home0, 0)
+    assert bench.model.find(first) == bad_loc and bench.model.find(second) == (0, home0, 1)
+    await bench.write(bad_loc, pack_entry((first, 1)), flips=(3, 40))
+    assert bench.model.read(bad_loc) is BAD
+    dut._log.info("place %s of %#x now holds a two-bit error", bad_loc, first)
+
+    rsp = await bench.search(first)
+    assert rsp["error"] == 1 and rsp["ecc_error"] == 1, f"search of the bad place's ID: {rsp}"
+    rsp = await bench.search(second)
+    assert rsp["error"] == 0 and rsp["ecc_error"] == 1, f"search beside the bad place: {rsp}"
+    rsp = await bench.delete(first)
+    assert rsp["error"] == 1 and rsp["ecc_error"] == 1, f"delete of the bad place's ID: {rsp}"
+    rsp = await bench.insert(third, 3)
+    assert rsp["error"] == 0 and rsp["ecc_error"] == 1 and rsp["loc"] == (1, home1, 0), f"insert beside it: {rsp}"
+    bench.stable_legs[second] = 2
+    bench.stable_legs[third] = 3
+    dut._log.info("search, delete and insert over the bad place ended with ECC_ERROR")
+
+    # A walk whose second bucket holds a bad place and a free one
+    start0, start1, walk1 = 800, 801, 802
+    victim = solver.solve(start0, walk1)
+    crowd = [victim] + [solver.solve(start0, start1) for _ in range(3)]
+    for number, member in enumerate(crowd):
+        rsp = await bench.insert(member, 10 + number)
+        assert rsp["ecc_error"] == 0
+        bench.stable_legs[member] = 10 + number
+    assert bench.model.find(victim) == (0, start0, 0)
+    stranger = solver.solve(bench.rng.randrange(900, 1000), walk1)
+    await bench.write((1, walk1, 0), pack_entry((stranger, 30)), flips=(5, 60))
+    mover = solver.solve(start0, start1)
+    rsp = await bench.insert(mover, 40)
+    assert rsp["error"] == 0 and rsp["moves"] == 1 and rsp["ecc_error"] == 1, f"insert walking past it: {rsp}"
+    assert bench.model.find(victim) == (1, walk1, 1)
+    bench.stable_legs[mover] = 40
+    dut._log.info("insert whose walk read a bad place moved %#x and ended with ECC_ERROR", victim)
+
+    for _ in range(300):
+        bench.queue.append(make_record(bench.rng, bench.rng.choice(list(bench.stable_legs))))
+    await bench.drain()
+    bench.finish()
 
 
 @cocotb.test()
