@@ -109,8 +109,14 @@ module sng_frame_ctl_chk
   end
 
 `ifndef FORMAL
+  // Hold off the checks that look back for the first cycle after reset, whose past values can predate a reset of
+  // one edge. The flop gates their antecedents, because disable iff reads its current value, already set then.
+  logic was_up_q;
+
+  always_ff @(posedge clk) was_up_q <= rst_n;
+
   // The oldest live epoch moves only towards the current one
-  assert property (@(posedge clk) disable iff (!rst_n) oldest_q != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) was_up_q && oldest_q != $past(
       oldest_q
   ) |-> $past(
       oldest_q

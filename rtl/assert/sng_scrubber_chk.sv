@@ -64,6 +64,12 @@ module sng_scrubber_chk
   endclocking
   default disable iff (!rst_n);
 
+  // Hold off the checks that look back for the first cycle after reset, whose past values can predate a reset of
+  // one edge. The flop gates their antecedents, because disable iff reads its current value, already set then.
+  logic was_up_q;
+
+  always_ff @(posedge clk) was_up_q <= rst_n;
+
   // Host port
   a_host_after_init :
   assert property (host_req_ready |-> init_done);
@@ -105,7 +111,7 @@ module sng_scrubber_chk
   a_fix_single :
   assert property (fix_valid |-> !fix_waiting_q);
   a_fix_stable_waiting :
-  assert property (fix_waiting_q |-> $stable(fix) && $stable(bank_sel));
+  assert property (was_up_q && fix_waiting_q |-> $stable(fix) && $stable(bank_sel));
   a_fix_done_expected :
   assert property (fix_answer |-> fix_waiting_q && !fix_taken);
   a_fix_done_op :
@@ -117,7 +123,7 @@ module sng_scrubber_chk
   a_fix_pass_number :
   assert property (fix_valid |-> fix.pass == pass);
   a_check_after_barrier :
-  assert property ($rose(fix_valid) && (fix.op == FIX_CHECK) |-> $past(barrier_clear));
+  assert property (was_up_q && $rose(fix_valid) && (fix.op == FIX_CHECK) |-> $past(barrier_clear));
 
   // Spoiling commands: before the check is sent they abort the pass, after it they are held until it is answered
   // The hold is registered, so it follows the command and the answer by one cycle.
@@ -142,11 +148,11 @@ module sng_scrubber_chk
   end
 
   a_no_check_after_spoil :
-  assert property ($rose(fix_valid) && (fix.op == FIX_CHECK) |-> !spoiled_q);
+  assert property (was_up_q && $rose(fix_valid) && (fix.op == FIX_CHECK) |-> !spoiled_q);
   a_spoil_held_in_check :
   assert property (hold_due |=> note_hold);
   a_hold_only_in_check :
-  assert property (note_hold |-> $past(hold_due));
+  assert property (was_up_q && note_hold |-> $past(hold_due));
   a_hold_until_answer :
   assert property (note_hold && note_busy && !note_valid && !fix_answer |=> note_hold);
   a_hold_ends_after_answer :
@@ -162,23 +168,23 @@ module sng_scrubber_chk
 
   // The slices see the pass open from the open's answer to the close's answer
   a_open_after_answer :
-  assert property ($rose(pass_open) |-> $past(fix_answer && (fix.op == FIX_OPEN)));
+  assert property (was_up_q && $rose(pass_open) |-> $past(fix_answer && (fix.op == FIX_OPEN)));
   a_close_after_answer :
-  assert property ($fell(pass_open) |-> $past(fix_answer && (fix.op != FIX_OPEN)));
+  assert property (was_up_q && $fell(pass_open) |-> $past(fix_answer && (fix.op != FIX_OPEN)));
   a_open_before_close :
   assert property (fix_valid && (fix.op != FIX_OPEN) |-> pass_open);
   a_closed_before_open :
   assert property (fix_valid && (fix.op == FIX_OPEN) |-> !pass_open);
   a_pass_stable :
-  assert property (pass_open |-> $stable(pass));
+  assert property (was_up_q && pass_open |-> $stable(pass));
 
   // Weight sets move only when a swap pass has opened
   a_set_moves_on_open :
-  assert property (!$stable(set_sel) |-> $past(fix_answer && (fix.op == FIX_OPEN) && fix.swap));
+  assert property (was_up_q && !$stable(set_sel) |-> $past(fix_answer && (fix.op == FIX_OPEN) && fix.swap));
   a_basket_sel :
   assert property (basket_sel == set_sel[basket]);
   a_set_one_basket :
-  assert property (!$stable(set_sel) |-> $onehot(set_sel ^ $past(set_sel)));
+  assert property (was_up_q && !$stable(set_sel) |-> $onehot(set_sel ^ $past(set_sel)));
   if (!SHADOW_EN) begin : g_no_shadow
     a_no_shadow :
     assert property ((set_sel == '0) && !swap_active && !(fix_valid && fix.swap));
@@ -186,7 +192,7 @@ module sng_scrubber_chk
 
   // One outcome per pass
   a_swap_event_at_end :
-  assert property (events[EV_SCRUB_SWAP] |-> !swap_active && $past(swap_active));
+  assert property (was_up_q && events[EV_SCRUB_SWAP] |-> !swap_active && $past(swap_active));
   a_outcome_exclusive :
   assert property ($onehot0(
       {
@@ -198,8 +204,8 @@ module sng_scrubber_chk
       }
   ));
   a_outcome_on_close :
-  assert property (|{events[EV_SCRUB_PASS], events[EV_SCRUB_CORRECT], events[EV_SCRUB_RETRY],
-                     events[EV_SCRUB_ORDER], events[EV_SCRUB_FX_LIST]} |-> $fell(
+  assert property (was_up_q && (|{events[EV_SCRUB_PASS], events[EV_SCRUB_CORRECT], events[EV_SCRUB_RETRY],
+                                 events[EV_SCRUB_ORDER], events[EV_SCRUB_FX_LIST]}) |-> $fell(
       pass_open
   ));
 

@@ -66,6 +66,12 @@ module sng_symbol_lookup_chk
   endclocking
   default disable iff (!rst_n);
 
+  // Hold off the checks that look back for the first cycle after reset, whose past values can predate a reset of
+  // one edge. The flop gates their antecedents, because disable iff reads its current value, already set then.
+  logic was_up_q;
+
+  always_ff @(posedge clk) was_up_q <= rst_n;
+
   // Ports stay closed until the sweep ends
   a_in_closed_in_init :
   assert property (!init_done |-> !in_ready);
@@ -178,7 +184,7 @@ module sng_symbol_lookup_chk
 
   // Misses follow a lookup, or a record held for its corrected words
   a_miss_after_lookup :
-  assert property (miss_event |-> $past(look_valid || hold));
+  assert property (was_up_q && miss_event |-> $past(look_valid || hold));
 
 endmodule
 

@@ -188,6 +188,12 @@ module sng_xbar_chk
     end
   end
 
+  // Hold off the checks that look back for the first cycle after reset, whose past values can predate a reset of
+  // one edge. The flop gates their antecedents, because disable iff reads its current value, already set then.
+  logic was_up_q;
+
+  always_ff @(posedge clk) was_up_q <= rst_n;
+
   // Matching and requests
   for (genvar i = 0; i < INPUTS; i++) begin : g_input
     a_one_output :
@@ -204,7 +210,7 @@ module sng_xbar_chk
     assert property (@(posedge clk) disable iff (!rst_n) held[i] <= CNT_W'(CAP));
     a_reserved :
     // The spare of each input is refilled in the cycles that follow reset
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!rst_n) was_up_q && $past(
         rst_n, 2
     ) && held[i] == '0 |=> spare_valid[i]);
     a_ready_is_spare :
