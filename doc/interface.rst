@@ -39,7 +39,8 @@ The targets below hold at 320 MHz.
      - a leg on all 1,024 baskets, an FX leg included, finishes its updates within 560 cycles on an otherwise idle
        block, for a tick and for a basis write, which counts from the cycle the write reaches its table
    * - Line rate
-     - one-record frames back to back on all four lanes, average fan-out eight, with no frame killed for overflow
+     - one-record frames back to back on all four lanes, average fan-out eight, with no frame killed for overflow,
+       with no memory errors. Each read that finds one costs one or two cycles (see Correctable errors)
 
 Tick to trigger counts rising edges of ``clk``, from the edge that accepts the beat holding byte 23 of the record to
 the first edge at which ``m_trig_tvalid`` is sampled high, so a trigger sampled at the next edge counts 1. The target
@@ -645,7 +646,8 @@ off. The staleness scanner of each slice visits the legs in turn, 0 to 2,559, on
 takes 40,960 cycles on an idle slice. The scanner waits while the slice's walk queue is full, so a sweep can take
 longer under load. It sets stale (``STALE``) where the limit has passed, and it requests a status-only walk wherever a
 leg's fresh state differs from its counted-fresh flag (because it went stale or suspect, or because the host changed
-its reference). Stale stays set until the next accepted quote, trade or snapshot.
+its reference). ``STALE`` counts each time a leg becomes stale. Stale stays set until the next accepted quote,
+trade or snapshot.
 
 Because the age wraps at 65,536 ticks, a leg that the scanner does not visit between its limit and that age looks
 fresh again. Keep every staleness limit below 65,536 ticks by at least one sweep, which is 128 ticks at the default
@@ -657,7 +659,9 @@ Speculation in leg state
 Leg memory holds committed state only. Each slice has a 16-entry speculation buffer holding every leg with an
 uncommitted change, with its slot and its speculative values and status. A record for a leg that is in the buffer
 under another slot stalls the slice until that slot has a verdict. A record under the same slot chains on the
-speculative values. When the slot commits, the entry is written to leg memory.
+speculative values. When the slot commits, the entry is written to leg memory. While all 16 entries are taken, a
+record of a frame without a verdict waits, and holds up the slice's later records, until an entry leaves at its slot's
+verdict.
 
 When the slot is killed, the entry is dropped and leg memory keeps the committed values. If any record of the leg
 walked under the slot, one undo walk of the leg is queued with the committed values (``UNDO``), and the undo restores
@@ -727,7 +731,8 @@ active weight set. A walk carries the changes of the effective bid and ask (new 
 and a freshness change: gain, loss or none, relative to counted-fresh, which the walk then updates. For a leg that
 already had a price the changes equal those of the quoted prices, and a leg's first price is walked as its price minus
 its basis. Basis writes make walks of their own (see Basis writes). A trade, halt or resume walks only
-if it changes the fresh state.
+if it changes the fresh state. A quote or snapshot that changes neither effective price nor the fresh state makes no
+walk and evaluates no basket.
 
 A walk made by a record is evaluated in every basket like a price change, whatever the record's type and even when it
 moves no price, so it can fire. A resume or trade that makes a leg fresh again can therefore fire a basket that was
@@ -1346,8 +1351,8 @@ the reference, and a full leg state write flips none of the basis that it clears
 the basis's code word, bits 0 to 38, also when it waits for its leg or makes no walk.
 
 The injection is used when the table window sends the command, before any hold by the scrubber, whether or not the
-table then refuses it. A command that the window itself refuses (an unknown table or operation, or an address past
-the end) leaves ``ARMED`` set. A write to ``ECC_INJECT`` with ``ARMED`` clear disarms it. ``TABLE`` may name a table
+table then refuses it. A command that the window itself refuses (an unknown table or operation, an address past
+the end, or a list or scrubber list entry that the entry rules forbid) leaves ``ARMED`` set. A write to ``ECC_INJECT`` with ``ARMED`` clear disarms it. ``TABLE`` may name a table
 without ECC, whose next write then uses the injection and flips nothing.
 
 The code corrects one flipped bit and detects two. Three or more flipped bits in one word can be taken for one and
@@ -1670,8 +1675,8 @@ waits one more cycle for the scrubber's verdict before it sends the command.
 ``TBL_CMD`` write while busy is ignored and sets ``IGNORED``, and ``TBL_DATA`` writes while busy are ignored too. Each
 accepted command clears ``ERROR``, ``IGNORED``, ``TIMEOUT`` and ``ECC_ERROR``. ``ECC_ERROR`` is set when the command
 read a word with an uncorrectable error (see Memory protection). ``ERROR`` is set when the table refuses the command,
-when the table code or the operation is not listed below, or when the address is past the end of the table, and in the
-last three cases no table is touched. A command that gets no answer within 8,192 cycles ends with ``TIMEOUT`` and
+when the table code or the operation is not listed below, when the address is past the end of the table, or when a list
+or scrubber list write holds a forbidden entry, and in the last four cases no table is touched. A command that gets no answer within 8,192 cycles ends with ``TIMEOUT`` and
 ``ERROR``. These cycles are counted from the first cycle that the command is offered to its table, plus any cycles in
 which the scrubber holds it. A table that took a command which then timed out still answers it later. A command to
 the same table port waits until that late answer has come and been dropped, and the wait counts toward its own
@@ -1802,7 +1807,7 @@ It takes as long as a read of one place.
    * - delete
      - the removed entry with valid set, its place and bit 95 set
    * - failed insert
-     - the moves made, every other bit 0
+     - in bits 94:89 the number of victims on the search path when the search failed (0 to 32), every other bit 0
 
 Leg configuration
 ^^^^^^^^^^^^^^^^^
