@@ -211,9 +211,14 @@ class InavModel:
 
     # Scanner and scrubber
     def mark_stale(self, key):
-        """The scanner found the leg past its limit; a fresh leg loses its freshness with a status walk."""
+        """The scanner found the leg past its limit; a fresh leg loses its freshness with a status walk.
+
+        STALE counts only when the leg becomes stale, so a visit to a leg that is stale already counts nothing.
+        """
         leg = self.tables.legs[key]
         was_fresh = leg.fresh
+        if leg.stale:
+            return
         leg.stale = True
         self.counters.add(("slice", key[0], "STALE"))
         if was_fresh:
@@ -516,6 +521,19 @@ class InavModel:
         if state == UNCORRECTABLE:
             return ecc_words.stored_data(value, self.protection.flips[word], word.memory), True
         return value, False
+
+    def write_reference(self, key, reference, valid=True):
+        """A leg state write with bit 191 clear: it sets the reference and reference-valid and counts nothing."""
+        leg = self.tables.legs[key]
+        leg.reference = reference
+        leg.reference_valid = valid
+        self.protection.write(TABLE_LEG_STATE, (ecc_words.leg_state(*key),))
+
+    def write_channel(self, venue, channel, next_seq, synced=True):
+        """A channel table write: C and S set to next_seq, which never wraps past 0xFFFFFFFF."""
+        state = self.channels[(venue, channel)]
+        state.next_seq = next_seq & 0xFFFFFFFF
+        state.synced = synced
 
     def write_full_state(self, key, **fields):
         """A leg state write with bit 191 set: the given fields as written, the basis 0 and its word clean."""

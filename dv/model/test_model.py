@@ -68,6 +68,53 @@ def test_gap_makes_channel_suspect():
     assert model.tables.baskets[0].bad_critical == 1
 
 
+def test_last_sequence_number_applies_once():
+    u = Universe(seed=4)
+    pair(u, 0, channel=9)
+    model = start(u)
+    model.write_channel(0, 9, 0xFFFFFFFE)
+    for seq in (0xFFFFFFFE, 0xFFFFFFFF):
+        record = u.quote("L", P, P + 100, seq=seq)
+        model.frame(0, u.frame(0, [record]).data)
+        model.frame(1, u.frame(1, [record]).data)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100, seq=0xFFFFFFFF)]).data)
+    model.settle()
+    assert model.counters.bounds(("track", 0, "APPLIED")) == (2, 2)
+    assert model.counters.bounds(("track", 0, "DUPLICATE")) == (3, 3)
+    assert model.counters.bounds(("track", 0, "GAP")) == (0, 0)
+    assert model.channels[(0, 9)].next_seq == 1 << 32
+
+
+def test_repeat_of_the_last_number_within_its_frame_is_a_duplicate():
+    u = Universe(seed=5)
+    pair(u, 0, channel=9)
+    model = start(u)
+    model.write_channel(0, 9, 0xFFFFFFFF)
+    records = [u.quote("L", P, P + 100, seq=0xFFFFFFFF), u.quote("L", P + 5, P + 105, seq=0xFFFFFFFF)]
+    model.frame(0, u.frame(0, records).data)
+    model.settle()
+    assert model.counters.bounds(("track", 0, "APPLIED")) == (1, 1)
+    assert model.counters.bounds(("track", 0, "DUPLICATE")) == (1, 1)
+    assert model.tables.legs[model.tables.symbols[u.instruments["L"].ident]].bid == P
+
+
+def test_stale_counts_when_a_leg_becomes_stale():
+    u = Universe(seed=6)
+    pair(u, 0)
+    model = start(u)
+    key = model.tables.symbols[u.instruments["L"].ident]
+    model.write_reference(key, P)
+    model.mark_stale(key)
+    model.mark_stale(key)
+    assert model.counters.bounds(("slice", key[0], "STALE")) == (1, 1)
+    model.frame(0, u.frame(0, [u.quote("L", P, P + 100)]).data)
+    model.write_reference(key, P)
+    assert model.counters.bounds(("slice", key[0], "STALE")) == (1, 1)
+    assert not model.tables.legs[key].stale
+    model.mark_stale(key)
+    assert model.counters.bounds(("slice", key[0], "STALE")) == (2, 2)
+
+
 def test_fire_disarm_rearm():
     u = Universe(seed=4)
     pair(u, 5, sell=1 << 40)
