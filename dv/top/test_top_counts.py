@@ -103,6 +103,8 @@ class SequenceTopDuplicateTest(CountTest):
             channel = await host.read_channel(0, 9)
             self.say(f"seq {seq:#x} committed on lane 0, channel 0/9: {channel}")
             self.expect(channel["owned"] == 0, f"channel 0/9 still owned after seq {seq:#x}: {channel}")
+            if seq < LAST_SEQ:
+                self.expect(channel["C"] == channel["S"] == seq + 1, f"channel 0/9 after seq {seq:#x}: {channel}")
             await self.frame([record], lanes=(1,), settle=20 * u.gap_hold)
             await self.expect_lanes(f"twin copy of {seq:#x}", applied=(step + 2, 0), duplicate=(0, step + 1))
         channel = await host.read_channel(0, 9)
