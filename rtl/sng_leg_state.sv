@@ -496,7 +496,9 @@ module sng_leg_state
         end
       endcase
     end
-    if (s2_valid && s2.went_stale && s2.mem_write) begin
+    // Count STALE only where the stored word takes the stale flag that the filter set. A host write stores
+    // the host's word, and a commit of an uncorrectable configuration stores its entry as buffered.
+    if (s2_valid && s2.mem_write && s2.op != OP_HOST && s2.went_stale && s2.next.stale) begin
       events_d[EV_SLICE_STALE] = 1'b1;
     end
     if (push && s2.kind == WALK_UNDO) begin

@@ -195,6 +195,7 @@ class LegModel:
         self.state = {}
         self.basis = {}
         self.channel_epoch = {}
+        self.stale_count = 0
 
     def leg(self, index):
         return self.state.setdefault(index, LegState())
@@ -305,6 +306,25 @@ class LegModel:
         bid, ask = effective(state, self.basis.get(leg, 0))
         return dict(ecc_bad=0, bid=bid, ask=ask, counted_fresh=state.counted_fresh,
                     speculative=int(slot is not None), slot=slot or 0)
+
+    def past_limit(self, leg, now):
+        """True when the time base is more than the leg's staleness limit past its update time; 0 is off."""
+        limit = self.config(leg).stale_limit
+        return limit != 0 and (now - self.leg(leg).update_time) % (1 << 16) > limit
+
+    def scan(self, leg, now):
+        """Scanner visit: set stale past the limit, counting STALE; return the status walk of a lost fresh state."""
+        state = self.leg(leg)
+        if state.stale or not self.past_limit(leg, now):
+            return None
+        before = state.copy()
+        state.stale = 1
+        self.stale_count += 1
+        state.counted_fresh = fresh_of(state, state.gap_epoch != self.epoch_of(leg))
+        change = fresh_change(before.counted_fresh, state.counted_fresh)
+        if change == FRESH_SAME:
+            return None
+        return self.walk_between(WALK_STATUS, leg, before, state, change)
 
     def commit(self, record, now=0):
         state, verdict, walk = self.apply(record, now=now)

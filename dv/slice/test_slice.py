@@ -1404,6 +1404,103 @@ async def test_ecc_reads_and_writes(dut):
     assert env.config_code(82) == ecc.encode(cfg.word(), CONFIG_BITS)
 
 
+def scanner_at(env):
+    return env.dut.u_leg.u_scanner.scan_leg.value.to_unsigned()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_stale_counted_by_scanner(dut):
+    """A reference write to a leg past its staleness limit counts no STALE, at bring-up or after a quote, and the
+    scanner's visit counts it once."""
+    env = SliceEnv(dut)
+    await env.start(prescale=0)
+    # Place the legs ahead of the scanner by the setup and the 1,600-cycle wait, at one leg every 16 cycles
+    base = scanner_at(env)
+    quoted, idle = base + 140, base + 141
+    lists = Lists()
+    lists.add(quoted, 100, 4, critical=1)
+    lists.add(idle, 100, 6)
+    await configure(env, [quoted, idle], lists, stale_limit=2)
+    await env.cycles(4)
+    dut._log.info("bring-up reference writes: STALE %d, model %d", env.event_count("STALE"), env.model.stale_count)
+    assert env.event_count("STALE") == env.model.stale_count, "the reference writes of bring-up counted STALE"
+
+    # At prescale 0 the time base moves every cycle, so the bench's cycle count stands in for it
+    record = quote(quoted, REF, REF)
+    env.model.commit(record, now=env.cycle)
+    env.send(record)
+    await env.settle()
+    await env.cycles(1600)
+    assert scanner_at(env) < quoted, "setup too slow for the scanner"
+    rsp = await env.write_reference(quoted, REF)
+    assert rsp["error"] == 0
+    await env.cycles(4)
+    dut._log.info("reference write after 1,600 cycles: STALE %d, model %d", env.event_count("STALE"),
+                  env.model.stale_count)
+    assert env.event_count("STALE") == env.model.stale_count, "the reference write counted STALE"
+    assert (await env.read_state(quoted))["stale"] == env.model.leg(quoted).stale
+    assert scanner_at(env) < quoted, "the scanner reached the leg before the write was checked"
+
+    start = len(env.walks)
+    await wait_scanner_past(env, idle)
+    await env.settle()
+    walks = [walk for walk in (env.model.scan(leg, env.cycle) for leg in (quoted, idle)) if walk is not None]
+    status = [w for w in env.walks[start:] if w["kind"] == WALK_STATUS]
+    assert [(w["leg"], w["fresh"]) for w in status] == [(w.leg, w.fresh) for w in walks], f"status walks {status}"
+    dut._log.info("scanner visit: STALE %d, model %d", env.event_count("STALE"), env.model.stale_count)
+    assert env.event_count("STALE") == env.model.stale_count
+    for leg in (quoted, idle):
+        assert (await env.read_state(leg))["stale"] == env.model.leg(leg).stale, f"leg {leg} stale flag"
+    check_baskets(env)
+    await check_legs(env, [quoted, idle])
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_stale_limit_corrected(dut):
+    """State writes count no STALE on a leg whose limit is 0 but reads otherwise through a single-bit error."""
+    env = SliceEnv(dut)
+    await env.start(prescale=0)
+    base = scanner_at(env) + 60
+    legs = [base, base + 1, base + 2]
+    lists = Lists()
+    for leg in legs:
+        lists.add(leg, 30, 2)
+    await configure(env, legs, lists)
+    for leg in legs:
+        record = quote(leg, REF, REF + 10)
+        env.model.commit(record, now=env.cycle)
+        env.send(record)
+    await env.settle()
+
+    dut._log.info("rewrite each configuration with one bit of its limit flipped")
+    for leg, bit in zip(legs, (49, 50, 51)):
+        rsp = await env.host("leg", HOST_WRITE, TBL_LEG_CONFIG, leg, env.model.config(leg).word(), flips=(bit,))
+        assert rsp["error"] == 0
+    await env.cycles(10)
+
+    dut._log.info("reference writes and a full write ten ticks later")
+    for leg in legs[:2]:
+        rsp = await env.write_reference(leg, REF)
+        assert rsp["error"] == 0 and rsp["ecc_error"] == 0
+    rsp = await env.host("leg", HOST_WRITE, TBL_LEG_STATE, legs[2], state_word(env.model.leg(legs[2])) | HOST_WRITE_ALL)
+    assert rsp["error"] == 0 and rsp["ecc_error"] == 0
+    await env.cycles(4)
+    assert scanner_at(env) < base, "setup too slow for the scanner"
+    dut._log.info("state writes: STALE %d, model %d", env.event_count("STALE"), env.model.stale_count)
+    assert env.event_count("STALE") == env.model.stale_count, "a state write counted STALE"
+
+    await wait_scanner_past(env, legs[-1])
+    await env.settle()
+    for leg in legs:
+        assert env.model.scan(leg, env.cycle) is None
+    assert env.event_count("STALE") == env.model.stale_count
+    for leg in legs:
+        check_clean_config(env, leg)
+        assert (await env.read_state(leg))["stale"] == env.model.leg(leg).stale, f"leg {leg} stale flag"
+    await check_legs(env, legs)
+    check_baskets(env)
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_fx_leg(dut):
     """An FX leg's ticks, its undo and its status walks set its groups' rates in every basket as its committed
