@@ -478,7 +478,9 @@ each lane is checked against its channel in every cycle. For a record with seque
      - held up to ``GAP_HOLD`` cycles for the twin lane to fill the gap, then, once its own frame has committed,
        declared a gap
 
-Sequence numbers compare as unsigned 32-bit integers and do not wrap.
+Sequence numbers compare as unsigned 32-bit integers and do not wrap. ``C`` and ``S`` are 33-bit, so a record with
+sequence number 0xFFFFFFFF sets them to 2\ :sup:`32`, above every sequence number. Every later record of the channel
+is then a duplicate until you write the channel through the channel table.
 
 When a frame commits, every channel it owns sets ``C = S``. When it is killed, every channel it owns sets ``S = C``, so
 the twin copy of the same records then applies. Both take effect in one cycle for all channels. A record that waits
@@ -2059,10 +2061,15 @@ An indirection entry holds the slice in bits 1:0.
      - synchronized
    * - 81
      - owned by an unverdicted frame (read only)
+   * - 82
+     - bit 32 of ``C`` (read only)
+   * - 83
+     - bit 32 of ``S`` (read only)
 
-A write sets ``C`` and ``S`` to bits 31:0 and the synchronized flag to bit 80. A write to an owned channel ends with
-``ERROR`` and changes nothing. Clearing synchronized makes the channel take its next record as described under
-channels.
+Once sequence number 0xFFFFFFFF has been applied, ``C`` reads 0 in bits 31:0 with bit 82 set, and ``S`` reads the
+same with bit 83 set. A write sets ``C`` and ``S`` to bits 31:0, clears their bit 32 and sets the synchronized flag to
+bit 80. A write to an owned channel ends with ``ERROR`` and changes nothing. Clearing synchronized makes the channel
+take its next record as described under channels.
 
 Bringing the block up
 ---------------------

@@ -29,6 +29,9 @@ module sng_venue_pipe_formal
 
   localparam int unsigned LPV = LANES_PER_VENUE;
 
+  // Code of the duplicate action in the pipe's action enum
+  localparam logic [2:0] ACTION_DUPLICATE = 3'd3;
+
   logic        [    LPV-1:0]                     head_ready;
   logic                                          fwd_valid;
   slice_rec_t                                    fwd;
@@ -45,6 +48,8 @@ module sng_venue_pipe_formal
   logic        [ EPOCHS-1:0]                     busy;
   logic        [    LPV-1:0][EV_TRACK_COUNT-1:0] lane_events;
   chan_state_t                                   host_view;
+  logic                                          host_committed_top;
+  logic                                          host_speculative_top;
   logic                                          ecc_take;
 
   logic                                          started_q = 1'b0;
@@ -58,45 +63,47 @@ module sng_venue_pipe_formal
       .VENUE(0),
       .CHANS(PROOF_CHANNELS)
   ) u_pipe (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .enable          (1'b1),
-      .gap_hold        (HOLD_W'(2)),
-      .head_valid      (head_valid),
-      .head_ready      (head_ready),
-      .head            (head),
-      .head_slice      (head_slice),
-      .verdict_valid   (verdict_valid),
-      .verdict         (verdict),
-      .fwd_valid       (fwd_valid),
-      .fwd_ready       (fwd_ready),
-      .fwd             (fwd),
-      .fwd_slice       (fwd_slice),
-      .epoch           (epoch),
-      .tag_busy        (tag_busy),
-      .offer_valid     (offer_valid),
-      .offer_slot      (offer_slot),
-      .tag_open        (tag_open),
-      .tag_open_frame  (tag_open_frame),
-      .tag_open_verdict(tag_open_verdict),
-      .tag_open_kill   (tag_open_kill),
-      .tag_close       (tag_close),
-      .tag_close_frame (tag_close_frame),
-      .take            (take),
-      .note_valid      (note_valid),
-      .note_ready      (note_ready),
-      .note            (note),
-      .busy            (busy),
-      .lane_events     (lane_events),
-      .ecc_valid       (ecc_valid),
-      .ecc_channel     (ecc_channel),
-      .ecc_lane        (ecc_lane),
-      .ecc_take        (ecc_take),
-      .host_channel    ('0),
-      .host_write      (1'b0),
-      .host_seq        ('0),
-      .host_sync       (1'b0),
-      .host_view       (host_view)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .enable              (1'b1),
+      .gap_hold            (HOLD_W'(2)),
+      .head_valid          (head_valid),
+      .head_ready          (head_ready),
+      .head                (head),
+      .head_slice          (head_slice),
+      .verdict_valid       (verdict_valid),
+      .verdict             (verdict),
+      .fwd_valid           (fwd_valid),
+      .fwd_ready           (fwd_ready),
+      .fwd                 (fwd),
+      .fwd_slice           (fwd_slice),
+      .epoch               (epoch),
+      .tag_busy            (tag_busy),
+      .offer_valid         (offer_valid),
+      .offer_slot          (offer_slot),
+      .tag_open            (tag_open),
+      .tag_open_frame      (tag_open_frame),
+      .tag_open_verdict    (tag_open_verdict),
+      .tag_open_kill       (tag_open_kill),
+      .tag_close           (tag_close),
+      .tag_close_frame     (tag_close_frame),
+      .take                (take),
+      .note_valid          (note_valid),
+      .note_ready          (note_ready),
+      .note                (note),
+      .busy                (busy),
+      .lane_events         (lane_events),
+      .ecc_valid           (ecc_valid),
+      .ecc_channel         (ecc_channel),
+      .ecc_lane            (ecc_lane),
+      .ecc_take            (ecc_take),
+      .host_channel        ('0),
+      .host_write          (1'b0),
+      .host_seq            ('0),
+      .host_sync           (1'b0),
+      .host_view           (host_view),
+      .host_committed_top  (host_committed_top),
+      .host_speculative_top(host_speculative_top)
   );
 
   // Start in reset, then stay out of it
@@ -132,7 +139,8 @@ module sng_venue_pipe_formal
   end
 
   // Lanes behave as FIFO outputs of a parser: a head holds up to the cycle of its registered pop, frames count up
-  // by one from 0, verdicts come once per frame in frame order, and sequence numbers stay small
+  // by one from 0, verdicts come once per frame in frame order, and sequence numbers stay within a few of 0, or of the
+  // top of their range where C and S reach 2^32
   always_comb begin
     for (int x = 0; x < LPV; x++) begin
       if (started_q && rst_n) begin
@@ -141,7 +149,11 @@ module sng_venue_pipe_formal
         end
         if (head_valid[x]) begin
           assume (head[x].body.channel < CHANNEL_W'(PROOF_CHANNELS));
+`ifdef PROOF_TOP
+          assume (head[x].body.seq >= '0 - SEQ_W'(PROOF_SEQS));
+`else
           assume (head[x].body.seq < SEQ_W'(PROOF_SEQS));
+`endif
           assume (head[x].lane == LANE_W'(x));
           // A record's frame has no verdict yet or one of the last 64, as the lane FIFO holds 64 records
           assume (FRAME_W'(verdict_next_q[x] - head[x].frame) <= FRAME_W'(LANE_FIFO_DEPTH));
@@ -219,6 +231,16 @@ module sng_venue_pipe_formal
       cover (killed_once_q[0] && lane_events[1][EV_TRACK_APPLIED] && u_pipe.chan_q[0].committed != '0);
     end
   end
+
+`ifdef PROOF_TOP
+  // Reach a copy of 0xFFFFFFFF dropped after its twin committed
+  always_comb begin
+    if (started_q && rst_n) begin
+      cover (u_pipe.grant[1] && u_pipe.action[1] == ACTION_DUPLICATE && head[1].body.channel == '0 &&
+             head[1].body.seq == '1 && u_pipe.committed_top_q[0]);
+    end
+  end
+`endif
 
 `ifdef ECC_GAP_REQUESTS
   always_comb begin

@@ -316,6 +316,8 @@
 #define SNG_CHANNEL_EPOCH_WIDTH   16
 #define SNG_CHANNEL_SYNCED_BIT    80
 #define SNG_CHANNEL_OWNED_BIT     81
+#define SNG_CHANNEL_NEXT_TOP_BIT  82
+#define SNG_CHANNEL_SPEC_TOP_BIT  83
 
 /* Counters: group base, stride and event index */
 #define SNG_CNT_PARSE(lane, event) (0x1000u + 0x40u * (lane) + 4u * (event))

@@ -70,6 +70,8 @@ module sng_ab_tracker
   /* verilator lint_off UNUSEDSIGNAL */
   chan_state_t                                 view;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ VENUES-1:0]                   channel_committed_top;
+  logic        [ VENUES-1:0]                   channel_speculative_top;
   logic        [SLICE_W-1:0]                   table_read;
   logic                                        rsp_valid_q;
   host_rsp_t                                   rsp_q;
@@ -132,45 +134,47 @@ module sng_ab_tracker
     sng_venue_pipe #(
         .VENUE(v)
     ) u_pipe (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .enable          (running),
-        .gap_hold        (cfg.gap_hold),
-        .head_valid      (head_valid[v*LPV+:LPV]),
-        .head_ready      (head_ready[v*LPV+:LPV]),
-        .head            (head[v*LPV+:LPV]),
-        .head_slice      (head_slice[v*LPV+:LPV]),
-        .verdict_valid   (verdict_valid[v*LPV+:LPV]),
-        .verdict         (verdict_data[v*LPV+:LPV]),
-        .fwd_valid       (fwd_valid[v]),
-        .fwd_ready       (fwd_ready[v]),
-        .fwd             (fwd[v]),
-        .fwd_slice       (fwd_slice[v]),
-        .epoch           (ctl.epoch),
-        .tag_busy        (ctl_state.tag_busy[v*LPV+:LPV]),
-        .offer_valid     (ctl_state.offer_valid[v]),
-        .offer_slot      (ctl_state.offer_slot[v]),
-        .tag_open        (track.open[v*LPV+:LPV]),
-        .tag_open_frame  (track.open_frame[v*LPV+:LPV]),
-        .tag_open_verdict(track.open_verdict[v*LPV+:LPV]),
-        .tag_open_kill   (track.open_kill[v*LPV+:LPV]),
-        .tag_close       (track.close[v*LPV+:LPV]),
-        .tag_close_frame (track.close_frame[v*LPV+:LPV]),
-        .take            (track.take[v]),
-        .note_valid      (note_valid[v]),
-        .note_ready      (note_ready[v]),
-        .note            (note[v]),
-        .busy            (pipe_busy[v]),
-        .lane_events     (lane_events[v*LPV+:LPV]),
-        .ecc_valid       (ecc_valid[v]),
-        .ecc_channel     (request_data_q[ecc_slice[v]].channel),
-        .ecc_lane        (request_data_q[ecc_slice[v]].lane[0]),
-        .ecc_take        (ecc_take[v]),
-        .host_channel    (host.req.addr[CHAN_W-1:0]),
-        .host_write      (channel_write[v]),
-        .host_seq        (host.req.wdata[SEQ_W-1:0]),
-        .host_sync       (host.req.wdata[CHAN_WORD_SYNC]),
-        .host_view       (channel_view[v])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .enable              (running),
+        .gap_hold            (cfg.gap_hold),
+        .head_valid          (head_valid[v*LPV+:LPV]),
+        .head_ready          (head_ready[v*LPV+:LPV]),
+        .head                (head[v*LPV+:LPV]),
+        .head_slice          (head_slice[v*LPV+:LPV]),
+        .verdict_valid       (verdict_valid[v*LPV+:LPV]),
+        .verdict             (verdict_data[v*LPV+:LPV]),
+        .fwd_valid           (fwd_valid[v]),
+        .fwd_ready           (fwd_ready[v]),
+        .fwd                 (fwd[v]),
+        .fwd_slice           (fwd_slice[v]),
+        .epoch               (ctl.epoch),
+        .tag_busy            (ctl_state.tag_busy[v*LPV+:LPV]),
+        .offer_valid         (ctl_state.offer_valid[v]),
+        .offer_slot          (ctl_state.offer_slot[v]),
+        .tag_open            (track.open[v*LPV+:LPV]),
+        .tag_open_frame      (track.open_frame[v*LPV+:LPV]),
+        .tag_open_verdict    (track.open_verdict[v*LPV+:LPV]),
+        .tag_open_kill       (track.open_kill[v*LPV+:LPV]),
+        .tag_close           (track.close[v*LPV+:LPV]),
+        .tag_close_frame     (track.close_frame[v*LPV+:LPV]),
+        .take                (track.take[v]),
+        .note_valid          (note_valid[v]),
+        .note_ready          (note_ready[v]),
+        .note                (note[v]),
+        .busy                (pipe_busy[v]),
+        .lane_events         (lane_events[v*LPV+:LPV]),
+        .ecc_valid           (ecc_valid[v]),
+        .ecc_channel         (request_data_q[ecc_slice[v]].channel),
+        .ecc_lane            (request_data_q[ecc_slice[v]].lane[0]),
+        .ecc_take            (ecc_take[v]),
+        .host_channel        (host.req.addr[CHAN_W-1:0]),
+        .host_write          (channel_write[v]),
+        .host_seq            (host.req.wdata[SEQ_W-1:0]),
+        .host_sync           (host.req.wdata[CHAN_WORD_SYNC]),
+        .host_view           (channel_view[v]),
+        .host_committed_top  (channel_committed_top[v]),
+        .host_speculative_top(channel_speculative_top[v])
     );
   end
 
@@ -250,6 +254,8 @@ module sng_ab_tracker
         rsp_q.rdata[2*SEQ_W+:GAP_EPOCH_W] <= view.gap_epoch;
         rsp_q.rdata[CHAN_WORD_SYNC] <= view.synced;
         rsp_q.rdata[CHAN_WORD_OWNED] <= view.owned;
+        rsp_q.rdata[CHAN_WORD_COMMITTED_TOP] <= channel_committed_top[host_venue];
+        rsp_q.rdata[CHAN_WORD_SPECULATIVE_TOP] <= channel_speculative_top[host_venue];
       end else if (channel_sel && channel_addr_ok && host.req.op == HOST_WRITE) begin
         rsp_q.error <= view.owned;
       end else begin

@@ -63,6 +63,10 @@ package sng_pkg;
   localparam int unsigned THRESH_W = 64;
   localparam int unsigned TIME_W = 16;
 
+  // Bit 32 of C and S in the channel word
+  localparam int unsigned CHAN_WORD_COMMITTED_TOP = 82;
+  localparam int unsigned CHAN_WORD_SPECULATIVE_TOP = 83;
+
   // Currency groups: group 0 is the dollar group, groups 1 to 7 are each bound to one FX leg
   localparam int unsigned FX_GROUPS = 8;
   localparam int unsigned GROUP_W = 3;

@@ -56,7 +56,9 @@ module sng_venue_pipe
     input  logic                     host_write,
     input  logic        [ SEQ_W-1:0] host_seq,
     input  logic                     host_sync,
-    output chan_state_t              host_view
+    output chan_state_t              host_view,
+    output logic                     host_committed_top,
+    output logic                     host_speculative_top
 );
 
   localparam int unsigned LPV = LANES_PER_VENUE;
@@ -77,6 +79,11 @@ module sng_venue_pipe
   // Channel and lane state
   chan_state_t [ CHANS-1:0]                    chan_q;
   chan_state_t [ CHANS-1:0]                    chan_d;
+  // Bit 32 of C and S, set once sequence number 0xFFFFFFFF has been applied
+  logic        [ CHANS-1:0]                    committed_top_q;
+  logic        [ CHANS-1:0]                    committed_top_d;
+  logic        [ CHANS-1:0]                    speculative_top_q;
+  logic        [ CHANS-1:0]                    speculative_top_d;
   logic        [   LPV-1:0][VERDICT_TABLE-1:0] known_q;
   logic        [   LPV-1:0][VERDICT_TABLE-1:0] kill_q;
   logic        [   LPV-1:0][       HOLD_W-1:0] age_q;
@@ -117,6 +124,7 @@ module sng_venue_pipe
   logic                                        accept;
   logic                                        forward;
   logic                                        taking;
+  logic        [   SEQ_W:0]                    rec_next;
   slice_rec_t                                  fwd_d;
 
   function automatic logic [LANE_W-1:0] lane_id(input int unsigned index);
@@ -169,11 +177,11 @@ module sng_venue_pipe
         action[x] = ACT_WAIT;
       end else if (!chan_q[ci].synced) begin
         action[x] = known[x] ? ACT_ACCEPT : ACT_WAIT;
-      end else if (head[x].body.seq < chan_q[ci].committed) begin
+      end else if (committed_top_q[ci] || head[x].body.seq < chan_q[ci].committed) begin
         action[x] = ACT_DUPLICATE;
       end else if (chan_q[ci].owned && !own) begin
         action[x] = ACT_WAIT;
-      end else if (head[x].body.seq < chan_q[ci].speculative) begin
+      end else if (speculative_top_q[ci] || head[x].body.seq < chan_q[ci].speculative) begin
         action[x] = ACT_DUPLICATE;
       end else if (head[x].body.seq == chan_q[ci].speculative) begin
         action[x] = ACT_ACCEPT;
@@ -224,19 +232,22 @@ module sng_venue_pipe
   assign accept = |grant && action[sel] == ACT_ACCEPT;
   assign forward = accept && forwards[sel];
   assign taking = forward && !known[sel] && new_slot[sel];
+  assign rec_next = (SEQ_W + 1)'(rec.body.seq) + 1'b1;
 
   // Next channel state: the granted record, then verdicts, then a host write
   always_comb begin
     chan_d = chan_q;
+    committed_top_d = committed_top_q;
+    speculative_top_d = speculative_top_q;
 
     if (accept) begin
       if (known[sel]) begin
-        chan_d[rec_channel].committed = rec.body.seq + 1'b1;
-        chan_d[rec_channel].speculative = rec.body.seq + 1'b1;
+        {committed_top_d[rec_channel], chan_d[rec_channel].committed} = rec_next;
+        {speculative_top_d[rec_channel], chan_d[rec_channel].speculative} = rec_next;
         chan_d[rec_channel].owned = 1'b0;
         chan_d[rec_channel].synced = 1'b1;
       end else begin
-        chan_d[rec_channel].speculative = rec.body.seq + 1'b1;
+        {speculative_top_d[rec_channel], chan_d[rec_channel].speculative} = rec_next;
         chan_d[rec_channel].owned = 1'b1;
         chan_d[rec_channel].owner_lane = rec_lane;
         chan_d[rec_channel].owner_frame = rec.frame;
@@ -258,8 +269,10 @@ module sng_venue_pipe
             ) && chan_d[c].owner_frame == verdict[y].frame) begin
           if (verdict[y].kill) begin
             chan_d[c].speculative = chan_d[c].committed;
+            speculative_top_d[c]  = committed_top_d[c];
           end else begin
             chan_d[c].committed = chan_d[c].speculative;
+            committed_top_d[c]  = speculative_top_d[c];
           end
           chan_d[c].owned = 1'b0;
         end
@@ -270,18 +283,26 @@ module sng_venue_pipe
       chan_d[host_channel].committed = host_seq;
       chan_d[host_channel].speculative = host_seq;
       chan_d[host_channel].synced = host_sync;
+      committed_top_d[host_channel] = 1'b0;
+      speculative_top_d[host_channel] = 1'b0;
     end
   end
 
   assign host_view = chan_q[host_channel];
+  assign host_committed_top = committed_top_q[host_channel];
+  assign host_speculative_top = speculative_top_q[host_channel];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < CHANS; c++) begin
         chan_q[c] <= '0;
       end
+      committed_top_q   <= '0;
+      speculative_top_q <= '0;
     end else begin
       chan_q <= chan_d;
+      committed_top_q <= committed_top_d;
+      speculative_top_q <= speculative_top_d;
     end
   end
 

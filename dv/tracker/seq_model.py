@@ -5,7 +5,6 @@ from dataclasses import dataclass, field
 CHANNELS = 64
 REC_QUOTE, REC_TRADE, REC_HALT, REC_RESUME, REC_SNAPSHOT, REC_HEARTBEAT = 1, 2, 3, 4, 5, 6
 FORWARDED_TYPES = {REC_QUOTE, REC_TRADE, REC_HALT, REC_RESUME, REC_SNAPSHOT}
-MASK32 = (1 << 32) - 1
 
 
 @dataclass
@@ -57,6 +56,7 @@ class SequenceModel:
         self.verdicts = {}          # (lane, absolute frame) -> "commit" or "kill"
         self.skipped = set()        # (venue, channel, seq) passed over by a declared gap or a sync point
         self.effective = {}         # (venue, channel) -> list of seqs that took effect, in order
+        self.written = {}           # (venue, channel) -> length of its list at the last host write
 
     def channel(self, lane, rec):
         return self.venues[lane // 2].channels[rec.channel]
@@ -91,29 +91,33 @@ class SequenceModel:
     def apply(self, rec, decision):
         """Update the channel for a popped record, and return its gap epoch stamp."""
         venue = rec.lane // 2
+        key = (venue, rec.channel)
+        # A duplicate that never took effect lies below a host write or past 0xFFFFFFFF, so no twin applies it
+        if decision.action == "duplicate" and rec.seq not in self.effective.get(key, []):
+            self.skipped.add((venue, rec.channel, rec.seq))
         if decision.action != "accept":
             return None
         ch = self.channel(rec.lane, rec)
-        key = (venue, rec.channel)
         if not ch.synced:
             self.skipped.update((venue, rec.channel, s) for s in range(max(0, rec.seq - 64), rec.seq))
         if decision.gap:
             self.skipped.update((venue, rec.channel, s) for s in range(ch.speculative, rec.seq))
             ch.gap_epoch = (ch.gap_epoch + 1) & 0xFFFF
         if decision.committed:
-            ch.committed = ch.speculative = (rec.seq + 1) & MASK32
+            ch.committed = ch.speculative = rec.seq + 1
             ch.owner = None
             ch.synced = True
             self.take_effect(key, rec.seq)
         else:
-            ch.speculative = (rec.seq + 1) & MASK32
+            ch.speculative = rec.seq + 1
             ch.owner = (rec.lane, rec.frame)
             ch.pending.append(rec.seq)
         return ch.gap_epoch
 
     def take_effect(self, key, seq):
         seqs = self.effective.setdefault(key, [])
-        assert not seqs or seq > seqs[-1], f"channel {key}: sequence {seq} after {seqs[-1]}"
+        first = len(seqs) == self.written.get(key, 0)
+        assert first or seq > seqs[-1], f"channel {key}: sequence {seq} after {seqs[-1]}"
         seqs.append(seq)
 
     def verdict(self, lane, frame, kill):
@@ -136,4 +140,5 @@ class SequenceModel:
             return False
         ch.committed = ch.speculative = seq
         ch.synced = synced
+        self.written[(venue, channel)] = len(self.effective.get((venue, channel), []))
         return True

@@ -3,7 +3,7 @@
 import cocotb
 
 from seq_model import REC_HEARTBEAT
-from tracker_env import HOST_READ, HOST_WRITE, MSG_KILL, TBL_CHANNEL, TBL_INDIRECT, start
+from tracker_env import EVENTS, HOST_READ, HOST_WRITE, MSG_KILL, TBL_CHANNEL, TBL_INDIRECT, start
 
 A0, B0, A1, B1 = 0, 1, 2, 3
 
@@ -88,6 +88,74 @@ async def test_sequence_table(dut):
     await env.settle(quiet=4)
     state = await env.read_channel(0, 0)
     assert state["committed"] == 23 and state["gap_epoch"] == 2, state
+    env.check_final()
+
+
+SEQ_TOP = 0xFFFFFFFF
+
+
+def event_total(env, name):
+    return sum(env.dut_events[lane][EVENTS.index(name)] for lane in range(4))
+
+
+@cocotb.test()
+async def test_sequence_top(dut):
+    """Sequence number 0xFFFFFFFF applies once, and later records are duplicates until the host writes the channel."""
+    env = await start(dut, gap_hold=20, seed=45)
+    await env.set_channel(0, 9, SEQ_TOP - 1)
+    for seq in (SEQ_TOP - 1, SEQ_TOP):
+        log(env, f"sequence {seq:#x} on lane A, then its copy on lane B once A has committed")
+        fa = env.frame(A0, [seq], channel=9)
+        env.verdict(A0, fa)
+        await env.settle(quiet=4)
+        fb = env.frame(B0, [seq], channel=9)
+        env.verdict(B0, fb)
+        await env.settle(quiet=30)
+    state = await env.read_channel(0, 9)
+    assert state["committed"] == 1 << 32 == state["speculative"] and state["gap_epoch"] == 0, state
+    applied, duplicate = env.dut_events[A0][EVENTS.index("APPLIED")], env.dut_events[B0][EVENTS.index("DUPLICATE")]
+    assert (applied, duplicate, event_total(env, "GAP")) == (2, 2, 0), env.dut_events
+
+    log(env, "past the top every record of the channel is a duplicate, the wrapped numbers included")
+    f = env.frame(A0, [0, 1, SEQ_TOP], channel=9)
+    env.verdict(A0, f)
+    await env.settle(quiet=30)
+    assert env.dut_events[A0][EVENTS.index("DUPLICATE")] == 3, env.dut_events
+
+    log(env, "a repeat of 0xFFFFFFFF inside its own unverdicted frame is a duplicate")
+    await env.set_channel(0, 9, SEQ_TOP)
+    state = await env.read_channel(0, 9)
+    assert state["committed"] == SEQ_TOP == state["speculative"], state
+    fa = env.frame(A0, [SEQ_TOP, SEQ_TOP], channel=9)
+    await env.run(40)
+    assert not env.queues[A0], "repeat of 0xFFFFFFFF waits in its own frame"
+    state = await env.read_channel(0, 9)
+    assert state["owned"] and state["committed"] == SEQ_TOP and state["speculative"] == 1 << 32, state
+
+    log(env, "a kill returns S to C below the top, and the twin's copy then applies and commits")
+    env.verdict(A0, fa, kill=True)
+    await env.settle(quiet=4)
+    state = await env.read_channel(0, 9)
+    assert not state["owned"] and state["committed"] == SEQ_TOP == state["speculative"], state
+    fb = env.frame(B0, [SEQ_TOP, SEQ_TOP], channel=9)
+    await env.run(10)
+    state = await env.read_channel(0, 9)
+    assert state["owned"] and state["speculative"] == 1 << 32, state
+    env.verdict(B0, fb)
+    await env.settle(quiet=30)
+    state = await env.read_channel(0, 9)
+    assert not state["owned"] and state["committed"] == 1 << 32 == state["speculative"], state
+
+    log(env, "a host write makes the channel live again")
+    await env.set_channel(0, 9, 5)
+    state = await env.read_channel(0, 9)
+    assert state["committed"] == 5 == state["speculative"], state
+    f = env.frame(A0, [5], channel=9)
+    env.verdict(A0, f)
+    await env.settle(quiet=4)
+    state = await env.read_channel(0, 9)
+    assert state["committed"] == 6 == state["speculative"], state
+    assert event_total(env, "GAP") == 0, env.dut_events
     env.check_final()
 
 

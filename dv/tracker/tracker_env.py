@@ -158,7 +158,7 @@ class Env:
             ident_value = ident if ident is not None else (ch * 1000 + seq) * 7 + lane // 2
             records.append(Record(
                 lane=lane, frame=None, seq=seq, channel=ch, rtype=kind, ident=ident_value,
-                px0=seq * 3, px1=seq * 5, first=index == 0, slice_hash=(ch * 37 + seq) & 0xFF,
+                px0=seq * 3 & 0xFFFFFFFF, px1=seq * 5 & 0xFFFFFFFF, first=index == 0, slice_hash=(ch * 37 + seq) & 0xFF,
                 bucket0=seq & 0x3FF, bucket1=ch & 0x3FF))
         handle = Frame(lane, records)
         self.sources[lane].append(handle)
@@ -583,7 +583,9 @@ class Env:
     async def read_channel(self, venue, channel):
         rsp = await self.host_access(HOST_READ, TBL_CHANNEL, (venue << 6) | channel)
         word = rsp["rdata"]
-        return {"committed": word & 0xFFFFFFFF, "speculative": (word >> 32) & 0xFFFFFFFF,
+        # Bits 82 and 83 carry bit 32 of C and S
+        return {"committed": (word & 0xFFFFFFFF) | (word >> 82 & 1) << 32,
+                "speculative": (word >> 32 & 0xFFFFFFFF) | (word >> 83 & 1) << 32,
                 "gap_epoch": (word >> 64) & 0xFFFF, "synced": (word >> 80) & 1, "owned": (word >> 81) & 1}
 
     def check_final(self):

@@ -20,6 +20,8 @@ module sng_ab_tracker_chk
     input logic                                                 take,
     input logic                                                 offer_valid,
     input chan_state_t [          CHANS-1:0]                    chan_q,
+    input logic        [          CHANS-1:0]                    c_top,
+    input logic        [          CHANS-1:0]                    s_top,
     input logic        [LANES_PER_VENUE-1:0][VERDICT_TABLE-1:0] known_q,
     input logic        [LANES_PER_VENUE-1:0]                    grant,
     input logic        [LANES_PER_VENUE-1:0][              2:0] action,
@@ -45,19 +47,19 @@ module sng_ab_tracker_chk
 
   // Shadow of each channel: next committed sequence and the one speculative run
   logic [ CHANS-1:0]              shadow_synced_q;
-  logic [ CHANS-1:0][  SEQ_W-1:0] shadow_next_q;
+  logic [ CHANS-1:0][    SEQ_W:0] shadow_next_q;
   logic [ CHANS-1:0]              shadow_run_q;
   logic [ CHANS-1:0][ LANE_W-1:0] shadow_lane_q;
   logic [ CHANS-1:0][FRAME_W-1:0] shadow_frame_q;
-  logic [ CHANS-1:0][  SEQ_W-1:0] shadow_spec_q;
+  logic [ CHANS-1:0][    SEQ_W:0] shadow_spec_q;
   logic [ CHANS-1:0]              shadow_synced_d;
-  logic [ CHANS-1:0][  SEQ_W-1:0] shadow_next_d;
+  logic [ CHANS-1:0][    SEQ_W:0] shadow_next_d;
   logic [ CHANS-1:0]              shadow_run_d;
   logic [ CHANS-1:0][ LANE_W-1:0] shadow_lane_d;
   logic [ CHANS-1:0][FRAME_W-1:0] shadow_frame_d;
-  logic [ CHANS-1:0][  SEQ_W-1:0] shadow_spec_d;
+  logic [ CHANS-1:0][    SEQ_W:0] shadow_spec_d;
   logic [CHAN_W-1:0]              rec_channel;
-  logic [ SEQ_W-1:0]              rec_seq;
+  logic [   SEQ_W:0]              rec_seq;
   logic [LANE_W-1:0]              rec_lane;
   logic                           rec_own;
   logic                           rec_in_order;
@@ -137,14 +139,18 @@ module sng_ab_tracker_chk
   else $error("forwarded record changed under backpressure");
 `endif
 
-  // Channel invariants
+  // Channel invariants, on C and S with their bit 32
   for (genvar c = 0; c < CHANS; c++) begin : g_chan
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !chan_q[c].synced || chan_q[c].committed <= chan_q[c].speculative)
+    logic [SEQ_W:0] committed;
+    logic [SEQ_W:0] speculative;
+
+    assign committed   = {c_top[c], chan_q[c].committed};
+    assign speculative = {s_top[c], chan_q[c].speculative};
+
+    assert property (@(posedge clk) disable iff (!rst_n) !chan_q[c].synced || committed <= speculative)
     else $error("channel %0d: C above S", c);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-      chan_q[c].owned || chan_q[c].committed == chan_q[c].speculative)
+    assert property (@(posedge clk) disable iff (!rst_n) chan_q[c].owned || committed == speculative)
     else $error("channel %0d: unowned with S != C", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) chan_q[c].synced || !chan_q[c].owned)
@@ -160,7 +166,7 @@ module sng_ab_tracker_chk
 
   // Apply the granted record, then the verdicts, then a host write, as the channel table does
   assign rec_channel = head[sel].body.channel[CHAN_W-1:0];
-  assign rec_seq = head[sel].body.seq;
+  assign rec_seq = (SEQ_W + 1)'(head[sel].body.seq);
   assign rec_lane = LANE_W'(VENUE * LPV + 32'(sel));
   assign rec_own = shadow_run_q[rec_channel] && shadow_lane_q[rec_channel] == rec_lane &&
       shadow_frame_q[rec_channel] == head[sel].frame;
@@ -200,7 +206,7 @@ module sng_ab_tracker_chk
 
     if (host_write) begin
       shadow_synced_d[host_channel] = host_sync;
-      shadow_next_d[host_channel] = host_seq;
+      shadow_next_d[host_channel] = (SEQ_W + 1)'(host_seq);
       shadow_run_d[host_channel] = 1'b0;
     end
   end
@@ -272,8 +278,8 @@ module sng_ab_tracker_chk
     assign channel = head[x].body.channel[CHAN_W-1:0];
     assign own = shadow_run_q[channel] && shadow_lane_q[channel] == LANE_W'(VENUE * LPV + x) &&
         shadow_frame_q[channel] == head[x].frame;
-    assign dup_after_twin[x] = head[x].body.seq < shadow_next_q[channel] ||
-        (own && head[x].body.seq < shadow_spec_q[channel]);
+    assign dup_after_twin[x] = (SEQ_W + 1)'(head[x].body.seq) < shadow_next_q[channel] ||
+        (own && (SEQ_W + 1)'(head[x].body.seq) < shadow_spec_q[channel]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
       !(grant[x] && action[x] == ACTION_DUPLICATE) || !shadow_synced_q[channel] || dup_after_twin[x])
@@ -304,6 +310,8 @@ bind sng_venue_pipe sng_ab_tracker_chk #(
     .take         (taking),
     .offer_valid  (offer_valid),
     .chan_q       (chan_q),
+    .c_top        (committed_top_q),
+    .s_top        (speculative_top_q),
     .known_q      (known_q),
     .grant        (grant),
     .action       (action),

@@ -5,7 +5,10 @@ module sng_ab_tracker_cov
 (
     input logic                                 clk,
     input logic                                 rst_n,
-    input logic [LANES-1:0][EV_TRACK_COUNT-1:0] lane_events
+    input logic [LANES-1:0][EV_TRACK_COUNT-1:0] lane_events,
+    input logic                                 answer_valid,
+    input logic                                 committed_top,
+    input logic                                 speculative_top
 );
 
   // Outcome of each lane head
@@ -39,10 +42,17 @@ module sng_ab_tracker_cov
     end
   end
 
+  // Channel words read past sequence number 0xFFFFFFFF, committed and still speculative
+  cover property (@(posedge clk) disable iff (!rst_n) answer_valid && committed_top);
+  cover property (@(posedge clk) disable iff (!rst_n) answer_valid && speculative_top && !committed_top);
+
 endmodule
 
 bind sng_ab_tracker sng_ab_tracker_cov u_cov (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .lane_events(lane_events)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lane_events    (lane_events),
+    .answer_valid   (rsp_valid_q),
+    .committed_top  (rsp_q.rdata[CHAN_WORD_COMMITTED_TOP]),
+    .speculative_top(rsp_q.rdata[CHAN_WORD_SPECULATIVE_TOP])
 );
