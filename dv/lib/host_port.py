@@ -5,6 +5,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 RESPONSE_DELAY = 2
 OKAY, SLVERR = 0, 2
+REPLIES = ("awready", "wready", "arready", "bvalid", "rvalid")
 
 
 def sample(handle):
@@ -16,8 +17,10 @@ class HostPortChecker:
     """Checks the AXI4-Lite slave of the register block cycle by cycle.
 
     Every ready and response valid is predicted from the handshakes seen so far, as the Host port section gives
-    them, and compared with the port. The master's side is held to the AXI rules as well, so a bench that breaks
-    them is caught. Handshakes are kept with their cycle numbers for the tests to inspect.
+    them, and compared with the port. Each of them must be low in every cycle with rst_n low, from the first cycle
+    of a reset (Clock and reset), and no handshake is counted in such a cycle. The master's side is held to the AXI
+    rules as well, so a bench that breaks them is caught. Handshakes are kept with their cycle numbers for the tests
+    to inspect.
     """
 
     def __init__(self, dut, now=None, prefix="s_axil", log=None, limit=20, fatal=False):
@@ -45,7 +48,6 @@ class HostPortChecker:
         self.reads = []                 # [handshake cycle, address, response cycle, rdata, rresp]
         self.resets = []                # cycles with rst_n low
         self.discarded = []             # (cycle, channel) of handshakes while rst_n was low
-        self.reset_valids = []          # (cycle, name) of a response valid high in the first cycle of a reset
         self._clear()
         self.after_reset = None         # unknown until a cycle with rst_n low is seen
         self.previous = None
@@ -98,9 +100,15 @@ class HostPortChecker:
         previous = self.previous
         in_reset = now["rst_n"] != 1
 
-        # Predict the outputs of this cycle
-        if self.after_reset:
-            for name in ("awready", "wready", "arready", "bvalid", "rvalid"):
+        # Check the outputs of this cycle
+        if now["rst_n"] == 0:
+            for name in REPLIES:
+                self._expect(now, name, 0, "rst_n low in this cycle")
+        elif in_reset:
+            if self.after_reset is not None:
+                self.error(f"rst_n is {now['rst_n']}, neither 0 nor 1")
+        elif self.after_reset:
+            for name in REPLIES:
                 self._expect(now, name, 0, "the cycle after a cycle with rst_n low")
         elif self.after_reset is not None:
             self._expect(now, "awready", int(self.aw_held is None), "address channel " +
@@ -109,15 +117,11 @@ class HostPortChecker:
                          ("free" if self.w_held is None else "holding a write"))
             self._expect(now, "arready", int(not self.ar_busy), "read channel " +
                          ("busy" if self.ar_busy else "free"))
-            # In the first cycle of a reset a registered valid may still be high, or already gated low
-            if in_reset:
-                self.reset_valids += [(self.cycle, name) for name in ("bvalid", "rvalid") if now[name] == 1]
-            else:
-                self._expect(now, "bvalid", int(self.b_due is not None and self.cycle >= self.b_due),
-                             f"response due in cycle {self.b_due}")
-                self._expect(now, "rvalid", int(self.r_due is not None and self.cycle >= self.r_due),
-                             f"read data due in cycle {self.r_due}")
-                self._stable(previous, now)
+            self._expect(now, "bvalid", int(self.b_due is not None and self.cycle >= self.b_due),
+                         f"response due in cycle {self.b_due}")
+            self._expect(now, "rvalid", int(self.r_due is not None and self.cycle >= self.r_due),
+                         f"read data due in cycle {self.r_due}")
+            self._stable(previous, now)
 
         # Master side, outside reset
         if previous and previous["rst_n"] == 1 and not in_reset:

@@ -9,8 +9,8 @@ from cocotb.utils import get_sim_time
 
 import regs
 from formats import ID_VALUE
-from harness import ResetCheckedPort, quiet_sideband
-from host_port import OKAY, SLVERR, sample
+from harness import quiet_sideband
+from host_port import OKAY, SLVERR, HostPortChecker, sample
 
 REQUEST_FIELDS = {"aw": ("awaddr", "awprot"), "w": ("wdata", "wstrb"), "ar": ("araddr", "arprot")}
 SCRATCH = ["TBL_DATA0", "TBL_DATA1", "TBL_DATA2", "TBL_DATA3", "TBL_DATA4", "TBL_DATA5", "HASH_SEED_LO",
@@ -243,7 +243,7 @@ async def begin(dut, reset_cycles=4):
     quiet_harness(dut)
     Clock(dut.clk, PERIOD_NS, unit="ns").start()
     master = PortMaster(dut)
-    checker = ResetCheckedPort(dut, cycle_now).start()
+    checker = HostPortChecker(dut, cycle_now).start()
     await master.next_cycle(reset_cycles)
     dut.rst_n.value = 1
     dut.init_done.value = 1

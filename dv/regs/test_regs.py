@@ -8,7 +8,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 import regs
-from harness import ResetCheckedPort, quiet_sideband
+from harness import quiet_sideband
+from host_port import HostPortChecker
 
 HOST_PORTS = 15
 REQ_W = 18 + 2 + 4 + 16 + 192
@@ -244,7 +245,7 @@ async def start(dut, init_done=1):
     for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arprot",
                  "arvalid", "rready"):
         getattr(dut, f"s_axil_{name}").value = 0
-    ResetCheckedPort(dut, fatal=True).start()
+    HostPortChecker(dut, fatal=True).start()
     await ClockCycles(dut.clk, 5)
     dut.rst_n.value = 1
     dut.init_done.value = init_done
@@ -933,7 +934,7 @@ async def test_reset_edges(dut):
     Clock(dut.clk, 10, unit="ns").start()
     quiet_sideband(dut)
     Watchdog(dut)
-    ResetCheckedPort(dut, fatal=True).start()
+    HostPortChecker(dut, fatal=True).start()
     gap_hold = regs.BY_NAME["GAP_HOLD"].offset
 
     # Requests held through reset are not taken
