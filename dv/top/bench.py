@@ -2,7 +2,8 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly, ReadWrite
+from cocotb.triggers import ClockCycles, ReadOnly, ReadWrite, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from pyuvm import uvm_test
 
 from env import TopEnv, Watchdog, LaneItem, LaneSequence, cycle_now, PERIOD_PS, backpressure
@@ -14,6 +15,9 @@ LANES = 4
 READY_OUTPUTS = ["s0_axis_tready", "s1_axis_tready", "s2_axis_tready", "s3_axis_tready", "s_axil_awready",
                  "s_axil_wready", "s_axil_arready"]
 VALID_OUTPUTS = ["m_trig_tvalid", "m_nav_tvalid", "s_axil_bvalid", "s_axil_rvalid", "irq"]
+
+# The reset check samples each cycle this long before its closing rising edge, after every input has settled
+RESET_SAMPLE_MARGIN_PS = 100
 
 # Polls of 256 cycles for a publisher round
 NAV_ROUND_POLLS = 64
@@ -59,14 +63,37 @@ class TopTest(uvm_test):
     async def reset(self, cycles=8):
         dut = self.dut
         dut.rst_n.value = 0
-        await ClockCycles(dut.clk, 2)
-        await ReadOnly()
-        for name in READY_OUTPUTS + VALID_OUTPUTS:
-            value = bit(getattr(dut, name))
-            assert value == 0, f"{name} is {value} while rst_n is low"
-        await RisingEdge(dut.clk)
-        await ClockCycles(dut.clk, cycles)
+        first = cycle_now()
+        samples = []
+        watch = cocotb.start_soon(self.watch_reset(samples))
+        await ClockCycles(dut.clk, cycles + 3)
         dut.rst_n.value = 1
+        watch.cancel()
+
+        # Every cycle with rst_n low, from the first, must have been sampled
+        release = cycle_now()
+        sampled = [cycle for cycle, _ in samples]
+        errors = [] if sampled == list(range(first, release)) else [
+            f"reset of cycles {first} to {release - 1} sampled in cycles {sampled}"]
+        errors += [f"{name} is {'X' if value is None else value} in cycle {cycle}, expected 0 with rst_n low"
+                   for cycle, high in samples for name, value in high]
+        assert not errors, f"{len(errors)} reset errors, first: {errors[0]}"
+        self.say(f"outputs low in each of the {len(samples)} cycles with rst_n low")
+
+    async def watch_reset(self, samples):
+        """Samples rst_n and the ready, valid and irq outputs late in each cycle and keeps (cycle, [(name, value)])
+        of those that are not low."""
+        dut = self.dut
+        handles = [(name, getattr(dut, name)) for name in ["rst_n"] + READY_OUTPUTS + VALID_OUTPUTS]
+        while True:
+            # Wait for the sample point of this cycle, unless the reset began after it
+            wait = PERIOD_PS - RESET_SAMPLE_MARGIN_PS - int(get_sim_time("ps")) % PERIOD_PS
+            if wait > 0:
+                await Timer(wait, "ps")
+            await ReadOnly()
+            samples.append((cycle_now(), [(name, value) for name, handle in handles
+                                          if (value := bit(handle)) != 0]))
+            await RisingEdge(dut.clk)
 
     def quiet_inputs(self):
         dut = self.dut
