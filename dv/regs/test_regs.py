@@ -736,8 +736,8 @@ async def test_window(dut):
     dut._log.info("written words read back through the window")
 
     # Refused commands touch no unit
-    refused = [(13, regs.OP_READ, 0), (15, regs.OP_WRITE, 0), ("SYMBOL", regs.OP_WRITE, 0x1000),
-               ("SYMBOL", regs.OP_READ, 0x1000), ("LEG_CONFIG", regs.OP_INSERT, 0), ("LEG_STATE", regs.OP_WRITE, 2560),
+    refused = [(13, regs.OP_READ, 0), (15, regs.OP_WRITE, 0), ("LEG_CONFIG", regs.OP_INSERT, 0),
+               ("LEG_STATE", regs.OP_WRITE, 2560),
                ("LIST0", regs.OP_READ, 6144), ("BASKET", regs.OP_WRITE, 1024), ("BASKET_INIT", regs.OP_WRITE, 1024),
                ("SCRUB_LIST0", regs.OP_WRITE, 40960), ("BASKET_INIT", regs.OP_READ, 1 << 15),
                ("BASKET_INIT", regs.OP_DELETE, 0), ("SCRUB_BASKET", regs.OP_READ, 2048),
@@ -754,6 +754,15 @@ async def test_window(dut):
     value, _ = await read(axil, regs.BY_NAME["IRQ_STATUS"].offset)
     assert value == regs.IRQ["TABLE_DONE"], "TABLE_DONE not set"
     dut._log.info("%d refused commands checked", len(refused))
+
+    # Symbol addresses with bits 14:12 set are not past the end, so they reach the lookup unit
+    for op, addr in ((regs.OP_READ, 0x1000), (regs.OP_WRITE, 0x7ABC)):
+        units.seen.clear()
+        status = await command(axil, watchdog, "SYMBOL", op, 0, addr)
+        assert status == 0, f"SYMBOL op {op} addr 0x{addr:x}: status 0x{status:x}"
+        expected = [(PORT_NAMES.index("lookup0"), op, regs.TABLES["SYMBOL"], addr)]
+        assert [entry[:4] for entry in units.seen] == expected, units.seen
+    dut._log.info("symbol commands with address bits 14:12 set passed to the lookup unit")
 
     # Unit error is reported and cleared by the next command
     units.force_error.add(HOST_PORTS - 1)
@@ -1071,8 +1080,8 @@ async def test_table_note(dut):
                ("SCRUB_BASKET", regs.OP_WRITE, 0, 12), ("INDIRECT", regs.OP_WRITE, 0, 200)]
     if shadow:
         started.append(("LIST1", regs.OP_WRITE, 0, 10))
-    refused = [("LEG_CONFIG", regs.OP_WRITE, 0, 2560), ("SYMBOL", regs.OP_WRITE, 0, 0x1000),
-               ("BASKET", regs.OP_INSERT, 0, 0)]
+    started.append(("SYMBOL", regs.OP_WRITE, 0, 0x1000))
+    refused = [("LEG_CONFIG", regs.OP_WRITE, 0, 2560), ("BASKET", regs.OP_INSERT, 0, 0)]
     if not shadow:
         refused.append(("SCRUB_LIST1", regs.OP_WRITE, 0, 0))
     for table, op, slice_index, addr in started + refused:
@@ -1563,14 +1572,12 @@ async def test_ecc_window(dut):
     assert status == 0, f"ECC_ERROR not cleared by the next command: 0x{status:x}"
     dut._log.info("ECC_ERROR set by the answer and cleared by the next command")
 
-    # A symbol write reaches the lookup with or without address bit 15; the lookup refuses bit 15
-    for addr in (0x0ABC, regs.SYMBOL_BY_ID | 0x0123):
+    # A symbol write reaches the lookup with or without address bits 15 and 14:12; the lookup refuses bit 15
+    for addr in (0x0ABC, regs.SYMBOL_BY_ID | 0x0123, 0x1000, 0x7ABC):
         data = rng.getrandbits(77)
         units.seen.clear()
         status = await command(axil, watchdog, "SYMBOL", regs.OP_WRITE, 3, addr, data)
         assert status == 0 and units.seen == [(PORT_NAMES.index("lookup3"), regs.OP_WRITE, 0, addr, data)], units.seen
-    status = await command(axil, watchdog, "SYMBOL", regs.OP_WRITE, 3, 0x1000, 0)
-    assert status == regs.TBL_ERROR, "symbol write past the table was not refused"
     dut._log.info("symbol writes pass the window")
 
 
