@@ -96,6 +96,7 @@ module sng_leg_state
   leg_word_t                         entry_word;
   logic                              entry_walked;
   logic                              stage_walked;
+  logic                              stage_went_stale;
   logic         [        SLOT_W-1:0] entry_slot;
   logic         [         TAG_W-1:0] entry_tag;
   logic                              resolve_valid;
@@ -142,6 +143,7 @@ module sng_leg_state
   logic         [        EPOCHS-1:0] queue_busy;
 
   logic         [EV_SLICE_COUNT-1:0] events_d;
+  logic                              stale_store;
   leg_view_t                         view_effective;
   logic                              unused;
 
@@ -223,8 +225,9 @@ module sng_leg_state
       .read_index        (read_index),
       .read_word         (entry_word),
       .read_walked       (entry_walked),
-      .stage_walked_index(s2.entry),
+      .stage_entry_index (s2.entry),
       .stage_walked      (stage_walked),
+      .stage_went_stale  (stage_went_stale),
       .read_slot         (entry_slot),
       .read_tag          (entry_tag),
       .resolve_valid     (resolve_valid),
@@ -241,6 +244,7 @@ module sng_leg_state
       .write_tag         (s2.order.tag),
       .write_word        (s2.next),
       .write_walked      (s2.walk),
+      .write_went_stale  (s2.went_stale),
       .free_valid        (buf_free_valid),
       .free_index        (s2.entry),
       .pending_valid     (buf_pending_valid),
@@ -472,6 +476,12 @@ module sng_leg_state
       !(s1_valid && (s1.op == OP_SCAN || s1.op == OP_COMMIT || s1.op == OP_UNDO)) &&
       !(s2_valid && (s2.op == OP_SCAN || s2.op == OP_COMMIT || s2.op == OP_UNDO));
 
+  // Find a store of a word whose stale flag is new, set by the filter or by a record of the committed entry.
+  // A host write stores the host's word, a commit of an uncorrectable configuration stores its entry as
+  // buffered, and an undo stores the committed word, so the entry's flag counts at a commit only.
+  assign stale_store = s2_valid && s2.mem_write && s2.op != OP_HOST && s2.next.stale &&
+      (s2.went_stale || (s2.op == OP_COMMIT && stage_went_stale));
+
   // Count events
   always_comb begin
     events_d = '0;
@@ -496,9 +506,7 @@ module sng_leg_state
         end
       endcase
     end
-    // Count STALE only where the stored word takes the stale flag that the filter set. A host write stores
-    // the host's word, and a commit of an uncorrectable configuration stores its entry as buffered.
-    if (s2_valid && s2.mem_write && s2.op != OP_HOST && s2.went_stale && s2.next.stale) begin
+    if (stale_store) begin
       events_d[EV_SLICE_STALE] = 1'b1;
     end
     if (push && s2.kind == WALK_UNDO) begin

@@ -35,8 +35,9 @@ module sng_spec_buffer
     input  logic      [SPEC_W-1:0] read_index,
     output leg_word_t              read_word,
     output logic                   read_walked,
-    input  logic      [SPEC_W-1:0] stage_walked_index,
+    input  logic      [SPEC_W-1:0] stage_entry_index,
     output logic                   stage_walked,
+    output logic                   stage_went_stale,
     output logic      [SLOT_W-1:0] read_slot,
     output logic      [ TAG_W-1:0] read_tag,
 
@@ -57,6 +58,7 @@ module sng_spec_buffer
     input logic      [  TAG_W-1:0] write_tag,
     input leg_word_t               write_word,
     input logic                    write_walked,
+    input logic                    write_went_stale,
 
     // Leave, undo pending and sweep revisit
     input logic              free_valid,
@@ -79,6 +81,7 @@ module sng_spec_buffer
   logic      [SPEC_ENTRIES-1:0]              pending_q;
   logic      [SPEC_ENTRIES-1:0]              revisit_q;
   logic      [SPEC_ENTRIES-1:0]              walked_q;
+  logic      [SPEC_ENTRIES-1:0]              went_stale_q;
   logic      [SPEC_ENTRIES-1:0][  LEG_W-1:0] leg_q;
   logic      [SPEC_ENTRIES-1:0][ SLOT_W-1:0] slot_q;
   logic      [SPEC_ENTRIES-1:0][EPOCH_W-1:0] epoch_q;
@@ -182,11 +185,12 @@ module sng_spec_buffer
   assign stage_index   = stage_index_q;
 
   // Read one entry
-  assign read_word     = word_q[read_index];
-  assign read_walked   = walked_q[read_index];
-  assign stage_walked  = walked_q[stage_walked_index];
-  assign read_slot     = slot_q[read_index];
-  assign read_tag      = tag_q[read_index];
+  assign read_word        = word_q[read_index];
+  assign read_walked      = walked_q[read_index];
+  assign stage_walked     = walked_q[stage_entry_index];
+  assign stage_went_stale = went_stale_q[stage_entry_index];
+  assign read_slot        = slot_q[read_index];
+  assign read_tag         = tag_q[read_index];
 
   // Pick the lowest entry whose slot has its verdict
   always_comb begin
@@ -250,18 +254,21 @@ module sng_spec_buffer
     end
   end
 
-  // Entry contents
+  // Entry contents. An entry remembers that one of its records made the leg stale, until a later record
+  // clears stale again, so that the commit storing it counts STALE.
   always_ff @(posedge clk) begin
     if (write_valid) begin
       word_q[write_index]  <= write_word;
       epoch_q[write_index] <= write_epoch;
       tag_q[write_index]   <= write_tag;
       if (write_alloc) begin
-        leg_q[write_index]    <= write_leg;
-        slot_q[write_index]   <= write_slot;
-        walked_q[write_index] <= write_walked;
+        leg_q[write_index]        <= write_leg;
+        slot_q[write_index]       <= write_slot;
+        walked_q[write_index]     <= write_walked;
+        went_stale_q[write_index] <= write_went_stale;
       end else begin
-        walked_q[write_index] <= walked_q[write_index] || write_walked;
+        walked_q[write_index]     <= walked_q[write_index] || write_walked;
+        went_stale_q[write_index] <= write_went_stale || (went_stale_q[write_index] && write_word.stale);
       end
     end
   end

@@ -239,13 +239,17 @@ class LegModel:
             return "RANGE"
         return None
 
-    def apply(self, record, base=None, now=0):
-        """Apply one record to base (the committed state unless given); return (state, verdict, walk)."""
+    def apply(self, record, base=None, now=None):
+        """Apply one record to base (the committed state unless given); return (state, verdict, walk). With the
+        time base given, a record that leaves the update time as it was makes a leg past its limit stale."""
         self.see_stamp(record)
         base = (base or self.leg(record.leg)).copy()
         verdict = self.check(record, base)
         if verdict in ("IGNORE", "CHANNEL", "SUSPECT"):
             return base, verdict, None
+        stamped = verdict is None and record.rtype in (REC_QUOTE, REC_TRADE, REC_SNAPSHOT)
+        aged = now is not None and not stamped and self.aged(record.leg, base, now)
+        now = now or 0
         state = base.copy()
         if verdict is not None:
             state.rejected = 1
@@ -267,6 +271,8 @@ class LegModel:
             if record.rtype == REC_SNAPSHOT:
                 state.halted = record.flags & 1
                 state.gap_epoch = record.stamp
+        if aged:
+            state.stale = 1
         suspect = state.gap_epoch != self.epoch_of(record.leg)
         state.counted_fresh = fresh_of(state, suspect)
         change = fresh_change(base.counted_fresh, state.counted_fresh)
@@ -307,10 +313,13 @@ class LegModel:
         return dict(ecc_bad=0, bid=bid, ask=ask, counted_fresh=state.counted_fresh,
                     speculative=int(slot is not None), slot=slot or 0)
 
-    def past_limit(self, leg, now):
-        """True when the time base is more than the leg's staleness limit past its update time; 0 is off."""
+    def aged(self, leg, state, now):
+        """True when the time base is more than the leg's staleness limit past the state's update time; 0 is off."""
         limit = self.config(leg).stale_limit
-        return limit != 0 and (now - self.leg(leg).update_time) % (1 << 16) > limit
+        return limit != 0 and (now - state.update_time) % (1 << 16) > limit
+
+    def past_limit(self, leg, now):
+        return self.aged(leg, self.leg(leg), now)
 
     def scan(self, leg, now):
         """Scanner visit: set stale past the limit, counting STALE; return the status walk of a lost fresh state."""
@@ -326,8 +335,11 @@ class LegModel:
             return None
         return self.walk_between(WALK_STATUS, leg, before, state, change)
 
-    def commit(self, record, now=0):
+    def commit(self, record, now=None):
+        """Apply one record to the committed state, counting STALE where the leg becomes stale."""
         state, verdict, walk = self.apply(record, now=now)
+        if state.stale and not self.leg(record.leg).stale:
+            self.stale_count += 1
         self.state[record.leg] = state
         return verdict, walk
 

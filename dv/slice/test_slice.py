@@ -1502,6 +1502,76 @@ async def test_stale_limit_corrected(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_stale_under_speculation(dut):
+    """Records held under a slot make a leg past its limit stale in the speculation buffer. The commit counts STALE
+    once and stores the stale flag, and after a kill the leg is counted once, by its undo."""
+    env = SliceEnv(dut)
+    await env.start(prescale=0)
+    base = scanner_at(env)
+    committed, killed = base + 140, base + 141
+    lists = Lists()
+    lists.add(committed, 100, 4, critical=1)
+    lists.add(killed, 100, 6)
+    await configure(env, [committed, killed], lists, stale_limit=2)
+
+    # Quote both legs, then let their limit pass. At prescale 0 the bench's cycle count is the time base.
+    for leg in (committed, killed):
+        record = quote(leg, REF, REF)
+        env.model.commit(record, now=env.cycle)
+        env.send(record)
+    await env.settle()
+    await env.cycles(200)
+    assert env.event_count("STALE") == env.model.stale_count == 0
+
+    # A halt makes the leg stale, and a trade outside the band keeps it stale under the same slot
+    cases = ((1, SLOT_COMMIT, committed, [Record(leg=committed, rtype=REC_HALT, spec=1, slot=1, tag=0x31),
+                                          Record(leg=committed, rtype=REC_TRADE, px0=REF + BAND + 1, spec=1, slot=1,
+                                                 tag=0x31)]),
+             (2, SLOT_KILL, killed, [Record(leg=killed, rtype=REC_HALT, spec=1, slot=2, tag=0x32)]))
+    for slot, verdict, leg, chain in cases:
+        dut._log.info("%d records of leg %d under slot %d, then %s", len(chain), leg, slot,
+                      "commit" if verdict == SLOT_COMMIT else "kill")
+        env.set_slot(slot, SLOT_SPEC)
+        sent = env.cycle
+        for record in chain:
+            env.send(record)
+        await env.drain_records()
+        await env.cycles(40)
+        buffered = env.model.leg(leg)
+        for record in chain:
+            buffered, _, _ = env.model.apply(record, base=buffered, now=sent)
+        assert buffered.stale == 1, "the model left the buffered leg fresh"
+        state = await env.read_state(leg)
+        assert state["in_buffer"] == 1 and state["stale"] == 0, "committed state changed under speculation"
+        assert env.event_count("STALE") == env.model.stale_count, "a buffered record counted STALE"
+
+        env.set_slot(slot, verdict)
+        await env.settle()
+        if verdict == SLOT_COMMIT:
+            for record in chain:
+                env.model.commit(record, now=sent)
+        else:
+            # The undo stores the committed word back with the limit checked, as a scanner visit does
+            env.model.scan(leg, env.cycle)
+        dut._log.info("after the verdict: STALE %d, model %d", env.event_count("STALE"), env.model.stale_count)
+        assert env.event_count("STALE") == env.model.stale_count, "STALE at the verdict"
+        state = await env.read_state(leg)
+        assert state["in_buffer"] == 0 and state["stale"] == env.model.leg(leg).stale, f"leg {leg} stale flag"
+        env.set_slot(slot, SLOT_FREE)
+    assert scanner_at(env) < committed, "setup too slow for the scanner"
+
+    await wait_scanner_past(env, killed)
+    await env.settle()
+    for leg in (committed, killed):
+        env.model.scan(leg, env.cycle)
+    dut._log.info("scanner visit: STALE %d, model %d", env.event_count("STALE"), env.model.stale_count)
+    assert env.event_count("STALE") == env.model.stale_count == 2
+    for leg in (committed, killed):
+        assert (await env.read_state(leg))["stale"] == env.model.leg(leg).stale == 1, f"leg {leg} stale flag"
+    check_baskets(env)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_fx_leg(dut):
     """An FX leg's ticks, its undo and its status walks set its groups' rates in every basket as its committed
     effective prices, beside normal entries of foreign groups and the ETF entry."""
