@@ -93,7 +93,14 @@ module sng_leg_state_chk
     input logic                                       same_leg,
     input logic                                       last_valid,
     input logic        [       LEG_W-1:0]             last_leg,
-    input logic                                       last_hit
+    input logic                                       last_hit,
+    input logic                                       stale_event,
+    input logic                                       write_mem,
+    input leg_op_e                                    write_op,
+    input logic                                       write_stale,
+    input logic                                       write_went_stale,
+    input logic        [      SPEC_W-1:0]             write_entry,
+    input logic        [SPEC_ENTRIES-1:0]             entry_went_stale
 );
 
   localparam int unsigned READ_LATENCY_MAX = 5;
@@ -154,6 +161,10 @@ module sng_leg_state_chk
   logic [        SPEC_W-1:0]            lookup_index;
   logic                                 stage_lookup;
   logic                                 stage_compares;
+  logic                                 stale_store;
+  logic                                 stale_store_q;
+  logic                                 stale_counted;
+  logic                                 was_up_q;
 
   // Follow the read handshake to the answer. An answer comes three cycles after the read is taken, and
   // one more for each time the read or the operation ahead of it waits for corrected words.
@@ -554,6 +565,22 @@ module sng_leg_state_chk
     grant_rec && !rec_killed |-> !(issue_hit && !issue_open));
 `endif
 
+  // Hold off the checks that look back for the first cycle after reset, whose past values can predate a reset of
+  // one edge. The flop gates them, because disable iff reads its current value, already set then.
+  always_ff @(posedge clk) was_up_q <= rst_n;
+
+  // STALE counts a write-stage store of a word whose stale flag is new, set by the filter or carried by the
+  // committed entry, one cycle later. Host writes count none.
+  assign stale_store = write_stage_valid && write_mem && write_op != OP_HOST && write_stale &&
+      (write_went_stale || (write_op == OP_COMMIT && entry_went_stale[write_entry]));
+
+  always_ff @(posedge clk) stale_store_q <= stale_store;
+
+  assign stale_counted = !was_up_q || stale_event == stale_store_q;
+
+  a_stale_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_counted);
+
   c_undo_taken :
   cover property (@(posedge clk) disable iff (!rst_n) release_valid);
 
@@ -660,5 +687,12 @@ bind sng_leg_state sng_leg_state_chk u_sng_leg_state_chk (
     .same_leg       (u_pipe.same_leg),
     .last_valid     (u_pipe.u_forward.last_valid_q),
     .last_leg       (u_pipe.u_forward.last_leg_q),
-    .last_hit       (u_pipe.last_hit)
+    .last_hit       (u_pipe.last_hit),
+    .stale_event    (events[EV_SLICE_STALE]),
+    .write_mem      (s2.mem_write),
+    .write_op       (s2.op),
+    .write_stale    (s2.next.stale),
+    .write_went_stale(s2.went_stale),
+    .write_entry    (s2.entry),
+    .entry_went_stale(u_buffer.went_stale_q)
 );

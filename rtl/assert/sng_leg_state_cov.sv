@@ -26,7 +26,8 @@ module sng_leg_state_cov
     input logic                      basis_bad,
     input logic                      basis_wait,
     input logic                      basis_walk,
-    input logic                      record_behind_basis
+    input logic                      record_behind_basis,
+    input logic                      entry_stale_stored
 );
 
   // Leg state drops and undo walks
@@ -209,6 +210,10 @@ module sng_leg_state_cov
   c_fix_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) fix_dropped);
 
+  // Commit counting STALE for a leg that its records made stale in the buffer
+  c_entry_stale_stored :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_stale_stored);
+
 endmodule
 
 bind sng_leg_state sng_leg_state_cov u_cov (
@@ -235,5 +240,6 @@ bind sng_leg_state sng_leg_state_cov u_cov (
     .basis_wait   (u_issue.basis_latch && host_hit),
     .basis_walk   (push && push_slot.walk.kind == sng_pkg::WALK_BASIS),
     .record_behind_basis(rec_in.valid && !u_issue.rec_killed && s2_valid && s2.op == OP_HOST &&
-                         s2.kind == sng_pkg::WALK_BASIS && s2.row_write && rec.leg == s2.leg)
+                         s2.kind == sng_pkg::WALK_BASIS && s2.row_write && rec.leg == s2.leg),
+    .entry_stale_stored(stale_store && s2.op == OP_COMMIT && !s2.went_stale)
 );
