@@ -648,9 +648,12 @@ off. The staleness scanner of each slice visits the legs in turn, 0 to 2,559, on
 takes 40,960 cycles on an idle slice. The scanner waits while the slice's walk queue is full, so a sweep can take
 longer under load. It sets stale (``STALE``) where the limit has passed, and it requests a status-only walk wherever a
 leg's fresh state differs from its counted-fresh flag (because it went stale or suspect, or because the host changed
-its reference). ``STALE`` counts each time a leg becomes stale. A write of the leg state word counts no ``STALE``,
-even on a leg past its limit, and such a leg is counted when the scanner sets its stale flag. Stale stays set until
-the next accepted quote, trade or snapshot.
+its reference). A record or an undo that stores a leg's word checks the limit too, so a leg can become stale
+before the scanner reaches it. ``STALE`` counts each time a leg becomes stale in leg memory: at the scanner's visit,
+at a record of a frame that already has its verdict, at the commit of a frame whose records made the leg stale, or at
+an undo whose restored word is past its limit. A write of the leg state word counts no ``STALE``, even on a leg past
+its limit, and such a leg is counted when the scanner sets its stale flag. Stale stays set until the next accepted
+quote, trade or snapshot.
 
 Because the age wraps at 65,536 ticks, a leg that the scanner does not visit between its limit and that age looks
 fresh again. Keep every staleness limit below 65,536 ticks by at least one sweep, which is 128 ticks at the default
