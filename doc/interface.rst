@@ -1356,10 +1356,10 @@ write are a write, an insert and a delete. A leg state write flips bits of the w
 the reference, and a full leg state write flips none of the basis that it clears. A ``LEG_BASIS`` write flips bits of
 the basis's code word, bits 0 to 38, also when it waits for its leg or makes no walk.
 
-The injection is used when the table window sends the command, before any hold by the scrubber, whether or not the
-table then refuses it. A command that the window itself refuses (an unknown table or operation, an address past
-the end, or a list or scrubber list entry that the entry rules forbid) leaves ``ARMED`` set. A write to ``ECC_INJECT`` with ``ARMED`` clear disarms it. ``TABLE`` may name a table
-without ECC, whose next write then uses the injection and flips nothing.
+The injection is used when the table window sends the command, before any hold by the scrubber, whether or not the table
+then refuses it. A command that the window itself refuses (an unknown table or operation, an address past the end, or a
+list or scrubber list entry that the entry rules forbid) leaves ``ARMED`` set. A write to ``ECC_INJECT`` with ``ARMED``
+clear disarms it. ``TABLE`` may name a table without ECC, whose next write then uses the injection and flips nothing.
 
 The code corrects one flipped bit and detects two. Three or more flipped bits in one word can be taken for one and
 miscorrected, or for none.
@@ -1682,14 +1682,14 @@ waits one more cycle for the scrubber's verdict before it sends the command.
 accepted command clears ``ERROR``, ``IGNORED``, ``TIMEOUT`` and ``ECC_ERROR``. ``ECC_ERROR`` is set when the command
 read a word with an uncorrectable error (see Memory protection). ``ERROR`` is set when the table refuses the command,
 when the table code or the operation is not listed below, when the address is past the end of the table, or when a list
-or scrubber list write holds a forbidden entry, and in the last four cases no table is touched. A command that gets no answer within 8,192 cycles ends with ``TIMEOUT`` and
-``ERROR``. These cycles are counted from the first cycle that the command is offered to its table, plus any cycles in
-which the scrubber holds it. A table that took a command which then timed out still answers it later. A command to
-the same table port waits until that late answer has come and been dropped, and the wait counts toward its own
-timeout. The slowest answer of any table, a symbol table insert of 32 moves under a lookup in every
-cycle (4,292 cycles, see Symbol lookup), stays well inside this limit even with the longest wait at a bank's background
-port (about 130 cycles, see Basket rows) added. ``SLICE`` selects the slice for the per-slice tables and is ignored by
-the others.
+or scrubber list write holds a forbidden entry, and in the last four cases no table is touched. A command that gets no
+answer within 8,192 cycles ends with ``TIMEOUT`` and ``ERROR``. These cycles are counted from the first cycle that the
+command is offered to its table, plus any cycles in which the scrubber holds it. A table that took a command which then
+timed out still answers it later. A command to the same table port waits until that late answer has come and been
+dropped, and the wait counts toward its own timeout. The slowest answer of any table, a symbol table insert of 32 moves
+under a lookup in every cycle (4,292 cycles, see Symbol lookup), stays well inside this limit even with the longest wait
+at a bank's background port (about 130 cycles, see Basket rows) added. ``SLICE`` selects the slice for the per-slice
+tables and is ignored by the others.
 
 .. list-table::
    :header-rows: 1

@@ -13,10 +13,11 @@ None listed.
 Missed targets and checks not run
 ---------------------------------
 
-- ``make synth`` on the current RTL meets 3,125 ps by only 0.7 ps by the layout estimate, on a stage of the leg
-  pipeline (``u_leg_state.u_pipe.s1_q[433]`` to ``s2_q[764]``), with the leg state's ``walk_out.data`` output at
-  3.2 ps and a 32 x 33 multiplier at 2.5 ps. The whole design meets by 10 ps, from the configuration row of resolver
-  lane 3 to its buy limit. The run before the leg state, the fan-out engine and the register block changed met by
+- ``make synth`` on the current RTL meets 3,125 ps by only 2.2 ps by the layout estimate, on the leg state's
+  ``ecc.report`` output from a stage of the leg pipeline (``u_pipe.s1_q[425]``), with a 32 x 33 multiplier at 2.5 ps
+  and the resolver's conversion at 3.7 ps. The whole design meets by 17 ps, from the configuration row of resolver
+  lane 6 to its buy limit. The run before the reset gates, the sequence numbers' bit 32 and the ``STALE`` count met
+  by 0.7 ps on a stage of the leg pipeline (``s1_q`` to ``s2_q``). The run before the leg state, the fan-out engine and the register block changed met by
   0.4 ps on the leg state's ``walk_out.data`` output, and the run before the accumulator bank's last change met by
   2.5 ps inside the multiplier, with the whole design at 33 ps on the NAV publisher's value register. The first run
   with FX legs missed by 19.8 ps, on the leg state's ``init_done`` output, whose combined flag crosses the whole block,
@@ -25,13 +26,14 @@ Missed targets and checks not run
   unit's flag ahead of the combination took it off the list. The leg pipeline's stage from ``s1_q`` to ``s2_q`` had
   missed by 2.7 ps in the run at 17.1 ps without any change of its RTL. The margins of the design are therefore within
   the 25 ps that a run moves by.
-- ``make synth-unit UNIT=sng_regs`` meets 3,125 ps by 30.6 ps by the layout estimate, on the path from ``rst_n``
-  through the reset tree into the ECC counters (``u_regs.u_ecc.ecc_count[356]``). The unit had met by 92.9 ps before
-  the register block was split into submodules and by only 0.7 ps after the split, on the path from ``rst_n`` through
-  the reset's inverter tree to ``s_axil_wready``. The readies of the host port now come from registers, so that path
-  is gone, and the split register block's layout (``make pnr-unit UNIT=sng_regs``) meets setup by 876.4 ps and hold
-  by 23.0 ps with no path from an input port to an output port, and is proved equal to the RTL
-  (``make eq-unit UNIT=sng_regs``).
+- ``make synth-unit UNIT=sng_regs`` meets 3,125 ps by 27.9 ps by the layout estimate, on the path from ``rst_n`` to
+  ``s_axil_rvalid``. Every ready and response valid of the host port, and ``irq``, is its register gated by ``rst_n``
+  at the port, so that it is low in every cycle of a reset, and synthesis takes ``rst_n`` for that gate from the end
+  of the reset's inverter tree. The layout (``make pnr-unit UNIT=sng_regs``) meets setup by 828.0 ps on the path from
+  ``rst_n`` to ``s_axil_awready`` and hold by 21.3 ps, and is proved equal to the RTL (``make eq-unit UNIT=sng_regs``).
+- ``make synth-unit UNIT=sng_ab_tracker`` meets by 10.3 ps (27.9 ps before the channels kept bit 32 of their next
+  sequence numbers), on the path from ``lane_in_data`` into a venue pipe's gap note. Its layout meets setup by
+  106.7 ps and hold by 20.6 ps (``make pnr PNR_UNITS=sng_ab_tracker``).
 - The fan-out engine now decides its list port (walk, host or patrol write-back) a cycle ahead, so the tile enables,
   address and write data come from registers, and it is laid out at the core utilization of every other unit (25%),
   where it had missed setup by 345.1 ps (``make pnr-unit UNIT=sng_fanout``, 202.2 ps of setup slack now with FX legs
@@ -77,21 +79,24 @@ Missed targets and checks not run
   in its layout, and its margin in ``make synth`` was not shown either, so it was not taken. These are the best
   figures after two attempts. The unit's worst path is from ``eval_out_ready`` to ``fix_done_valid`` at 113.4 ps in
   ``make synth-unit``, where it was 627.0 ps.
-- The leg state's ready outputs no longer follow the slot states, and its layout meets setup by 166.7 ps
-  (``make pnr PNR_UNITS=sng_leg_state``). In ``make synth-unit UNIT=sng_leg_state`` its ready outputs meet by
-  27.7 ps (``rec_in_data[5]`` to ``scrub.req_ready``) to 35.1 ps (``host.req[201]`` to ``host.req_ready``), on paths
-  from the request at each port. ``make synth`` lists no path from an input to an output of the leg state.
+- The leg state's ready outputs no longer follow the slot states, and its layout meets setup by 145.5 ps
+  (``make pnr PNR_UNITS=sng_leg_state``). ``make synth-unit UNIT=sng_leg_state`` meets by only 9.1 ps, from
+  ``rec_in_data[9]`` to ``drain.inhibit_valid``, a path that the last change of the unit (the went-stale bit of the
+  speculation buffer and the ``STALE`` count from the write stage) did not touch. It met by 26.9 ps before that change,
+  and by 15.4 ps after the first half of it. ``make synth`` lists no path from an input to an output of the leg state.
 - The resolver's product caches keep the ``fakeregfile_64x64`` tile (56 a lane, 448 in all), because the pin edge of
   ``fakeregfile_128x64`` did not route in the bank, the symbol lookup or the leg state. The unit holds 488 macros and
   is laid out with a macro halo of 5 um in x and 1 um in y, where every other unit has 2 um. With 2 um its first
   layout on the RTL with FX legs did not finish (21,726 tracks of global routing overflow, 376 router violations after
   90 minutes). With the wider halo it passes ``make pnr-unit UNIT=sng_resolver`` and ``make eq-unit
   UNIT=sng_resolver`` on the current RTL.
-- ``make synth-unit UNIT=sng_resolver`` misses 3,125 ps by 12.0 ps by the layout estimate on the current RTL, on a
-  carry chain from ``pair_sum[2]`` to ``low_q[54]`` in the ask conversion of lane 2. It met by 1.6 ps before the last
-  change of the conversion. The layout of the same netlist meets setup by 196.6 ps (``make pnr-unit
-  UNIT=sng_resolver``), so the miss is one of the synthesis estimate only. ``make synth-unit UNIT=sng_nav_pub`` meets by
-  only 3.3 ps. In both, the synthesis rebuilds the hand-written parallel-prefix adders of the conversion as carry chains
+- ``make synth-unit UNIT=sng_resolver`` misses 3,125 ps by 37.0 ps by the layout estimate on the current RTL, on a
+  carry chain from ``pair_sum[2]`` to ``low_q[54]`` in the ask conversion of lane 3. The conversion has not changed
+  since the run that missed by 12.0 ps in lane 2, and the only change of the unit since is the gate of
+  ``m_trig_tvalid`` by ``rst_n``. It met by 1.6 ps before the last change of the conversion. The layout of the same
+  netlist meets setup by 227.4 ps (``make pnr PNR_UNITS=sng_resolver``), so the miss is one of the synthesis estimate
+  only. ``make synth-unit UNIT=sng_nav_pub`` meets by only 0.4 ps (3.3 ps before the gate of ``m_nav_tvalid``), on
+  the same path inside the publisher, and its layout meets setup by 272.4 ps. In both, the synthesis rebuilds the hand-written parallel-prefix adders of the conversion as carry chains
   sized to the clock, so a small change of the RTL can move the figure by tens of picoseconds.
 - The NAV publisher converts the bid and the ask of a group in the same cycle, with a multiplier for each, shared over
   the groups. With one multiplier shared by both sides a round of all 1,024 baskets took more than the 16,384 cycles
@@ -150,7 +155,7 @@ Missed targets and checks not run
 - A layout's slack moves by up to 25 ps when only the hold margin changes (the tracker from 23.1 ps to -1.5 ps, the
   scrubber's hold from 12.9 ps to -6.5 ps, in earlier layouts), so a unit whose slack is under that can miss in a
   later layout. In the layouts of the current RTL the scrubber meets hold by 3.6 ps, where hold repair could not reach
-  its 25 ps margin, the tracker by 14.3 ps and the resolver by 15.6 ps.
+  its 25 ps margin, the NAV publisher by 18.3 ps and the resolver by 18.8 ps.
 - The fan-out engine's clock reaches its 40 list tile pins 300 to 500 ps before its registers at the slow corner
   (289.0 ps against 783.2 ps at a register in an earlier layout at 25%), so paths into the tiles lose that time. With
   the tile inputs driven from registers, every path into the tiles meets by at least 947.1 ps at 25%.
@@ -288,7 +293,8 @@ Open design points
   ``make formal``, and gave no answer in 40 minutes at 8 by 8 (259 cycles). The 8 by 8 bound is therefore argued by
   hand and checked in simulation only.
 - The sequencer proof is bounded at 18 cycles. It runs one venue pipe with two channels, sequence numbers below 8,
-  a gap hold of 2 cycles and no host writes.
+  a gap hold of 2 cycles and no host writes. A second proof of the same pipe takes its sequence numbers from the top
+  eight (0xFFFFFFF8 and up) and is bounded at 12 cycles, because at 18 it ran past the proof file's 300 s limit.
 - The frame controller proof is unbounded, but with one lane, two tags, epochs of 4 cycles, two work items in flight
   and at most one closed frame waiting for its verdict behind the open one.
 - The leg state proof (``make -C formal leg_state``) is bounded at 16 cycles from reset and is not part of
@@ -326,3 +332,16 @@ Open design points
   to 8 of the 32 events of each seed. ``ScrubTableAccessTest`` expects exactly six retries, which takes the interface
   description's list of spoiling commands as complete, and it assumes that a pass over its 1,604-entry list is still
   reading 1,400 cycles after the open.
+- A leg that one frame's records make stale, then fresh, then stale again counts ``STALE`` once at the frame's commit,
+  where records of frames with verdicts would count it twice. The limit must pass twice within one frame for this.
+- The specification does not say what a delete leaves in a symbol place, whether a symbol write over a word with an
+  uncorrectable error counts it or sets ``ECC_ERROR``, or how often an insert's moves count ``UNCORRECTABLE`` when they
+  read a bad row again. ``top_symbol_window`` checks the valid bit, place and bit 95 of an emptied place, and accepts
+  either answer for the other two.
+- ``top_counts::StaleCorrectedLimitTest`` puts its three legs in slice 0, so its expected correction log rests on the
+  scanner's order within a slice. The specification does not say whether the slices' scanners run in step.
+- ``top_short_reset`` times its resets by the drain epochs, which advance every 32 cycles. If bring-up ever delayed an
+  epoch, the test would still check the block after each reset but could miss a reset that meets a non-zero epoch.
+- The host port checker of the unit benches (``dv/lib/host_port.py``) samples the port after each rising edge, so a
+  reset that starts in the middle of a cycle is checked from the next cycle. The top-level reset check samples every
+  cycle with ``rst_n`` low, the first included.

@@ -320,6 +320,17 @@ The accumulator bank was changed once more after those runs, to give its update 
 from ``make pnr-unit UNIT=sng_accum_bank``, ``make eq-unit UNIT=sng_accum_bank`` and ``make pnr-corners
 UNIT=sng_accum_bank`` on that RTL.
 
+Six units changed after that. The register block, the resolver (its trigger merge) and the NAV publisher gate every
+ready, response valid, ``tvalid`` and ``irq`` by ``rst_n`` at the port, so that each is low in the first cycle of a
+reset. The A/B tracker keeps bit 32 of each channel's next sequence numbers, the register block's table window passes
+symbol commands whatever address bits 14:12 hold, the symbol lookup keeps the ECC error of every place a command read,
+and the leg state counts ``STALE`` only where it stores a word that a record or the scanner made stale. Their rows
+come from ``make pnr PNR_UNITS=UNIT`` on that RTL, with at most three units side by side and the resolver at
+``PNR_CORES=4``, and from ``make pnr-corners UNIT=UNIT`` after it. The register block, the NAV publisher and the
+symbol lookup were laid out before the tracker's package constants were added, and ``make eq-unit`` proved their
+routed netlists equal to the RTL of commit f733cca again. The last row of ``make synth`` comes from that commit too,
+whose RTL is that of the final commit.
+
 Synthesis of the full default build, by ``make synth`` at the slow corner (slack by the layout estimate):
 
 .. list-table::
@@ -373,12 +384,18 @@ Synthesis of the full default build, by ``make synth`` at the slow corner (slack
      - 259,801
      - 1,625,268.6
      - The leg state's ``walk_out.data`` output in a slice (``u_walks.rd_q[1]`` to ``walk_out.data[185]``)
-   * - ``sng_top`` with FX legs, current RTL
+   * - ``sng_top`` with FX legs, before the reset gates, sequence bit 32 and the ``STALE`` count
      - 0.7
      - 1,436,740
      - 259,869
      - 1,625,410.6
      - A stage of the leg pipeline in a slice (``u_leg_state.u_pipe.s1_q[433]`` to ``s2_q[764]``)
+   * - ``sng_top``, current RTL
+     - 2.2
+     - 1,435,959
+     - 260,192
+     - 1,625,548.1
+     - The leg state's ``ecc.report`` output in a slice (``u_pipe.s1_q[425]`` to ``ecc.report[5]``)
 
 The first row is the release 1.0 sign-off and the second an earlier run of ``make synth`` on the RTL with memory
 protection alone. The third row is the closure of futures legs, where a run on nearly the same RTL met by 0.4 ps on a
@@ -465,12 +482,17 @@ it and 47.3 ps in the run before the bank's change. The synthesis of the whole d
 clock, so the time that moving the compares freed went to area there, and the stage's margin in ``make synth`` does
 not follow the depth of its logic as it does in ``make synth-unit`` and in the layout.
 
-The last row is the current RTL, with the leg state's ready outputs off the slot states, the split fan-out engine and
-the register block's registered readies (``make synth`` with 4 threads on commit bc3f7fd, whose RTL is that of the
-final commit). It holds the same 248 ``fakeram7_256x256``, 320 ``fakeram_256x64`` and 2,248 ``fakeregfile_64x64``.
-The worst module path is a stage of the leg pipeline at 0.7 ps, then the leg state's ``walk_out.data`` output at
-3.2 ps and a 32 x 33 multiplier at 2.5 ps. The whole design meets by 10 ps, from the configuration row of resolver
-lane 3 to its buy limit. The estimate lists no path from an input to an output of the leg state.
+The second-to-last row has the leg state's ready outputs off the slot states, the split fan-out engine and the
+register block's registered readies (``make synth`` with 4 threads on commit bc3f7fd). Its worst module path is a
+stage of the leg pipeline at 0.7 ps, then the leg state's ``walk_out.data`` output at 3.2 ps and a 32 x 33 multiplier
+at 2.5 ps, and the whole design meets by 10 ps, from the configuration row of resolver lane 3 to its buy limit.
+
+The last row is the current RTL (``make synth`` with 4 threads on commit f733cca, 5.5 minutes beside a layout and
+two benches). It holds the same 248 ``fakeram7_256x256``, 320 ``fakeram_256x64`` and 2,248 ``fakeregfile_64x64``. The
+worst module path is the leg state's ``ecc.report`` output at 2.2 ps, from the leg pipeline's read stage, then a
+32 x 33 multiplier at 2.5 ps, the resolver's conversion at 3.7 ps and the leg state's ``walk_out.data`` output at
+7.1 ps. The whole design meets by 17 ps, from the configuration row of resolver lane 6 to its buy limit. The
+estimate lists no path from an input to an output of the leg state.
 
 Note that synthesis spends spare time on area, so a slack close to zero in these tables does not mean that a path
 has no margin.
@@ -492,25 +514,25 @@ layout estimate):
      - 1,842.5
      - ``u_parser.s1_start_q`` to ``u_parser.u_header.udp_words[2]``
    * - ``sng_ab_tracker``
-     - 27.9
-     - 117,451
-     - 16,387.7
-     - ``lane_in_data[897]`` to ``u_tracker.g_venue[1].u_pipe.note[15]``
+     - 10.3
+     - 117,356
+     - 16,434.3
+     - ``lane_in_data[897]`` to ``u_tracker.g_venue[1].u_pipe.note[11]``
    * - ``sng_frame_ctl``
      - 50.0
      - 18,269
      - 2,235.1
      - ``u_frame_ctl.tag_q[756]`` to ``u_frame_ctl.tag_q[291]``
    * - ``sng_symbol_lookup``
-     - 30.8
-     - 19,783
-     - 24,739.0
-     - ``u_lookup.u_update.use_fixed_q`` to ``u_lookup.g_way[0].u_ram.g_macro.g_row[0].g_col[0].u_tile/wen_in``
+     - 58.8
+     - 19,769
+     - 24,745.9
+     - ``u_lookup.u_update.use_fixed_q`` to ``u_lookup.g_way[0].u_ram.g_macro.g_row[2].g_col[0].u_tile/wen_in``
    * - ``sng_leg_state``
-     - 26.9
-     - 47,584
-     - 61,768.3
-     - ``rec_in_data[206]`` to ``u_leg_state.u_scanner.epoch_q[767]``
+     - 9.1
+     - 47,579
+     - 61,774.1
+     - ``rec_in_data[9]`` to ``drain.inhibit_valid``
    * - ``sng_fanout``
      - 18.7
      - 39,895
@@ -527,37 +549,38 @@ layout estimate):
      - 30,413.7
      - ``eval_out_ready`` to ``fix_done_valid``
    * - ``sng_resolver``
-     - -12.0 (misses)
-     - 338,843
-     - 180,200.7
-     - ``pair_sum[2]`` to ``low_q[54]`` in the ask conversion of lane 2
+     - -37.0 (misses)
+     - 338,902
+     - 180,219.5
+     - ``pair_sum[2]`` to ``low_q[54]`` in the ask conversion of lane 3
    * - ``sng_scrubber``
      - 13.7
      - 87,969
      - 253,880.2
      - ``u_scrubber.u_dot.s0_term_q[5]`` to ``u_scrubber.u_dot.u_ask_mul.low_low_q[31]``
    * - ``sng_nav_pub``
-     - 3.3
-     - 32,713
-     - 4,632.1
-     - ``u_nav_pub.head_stage_q[195]`` to ``u_nav_pub.rate_ask_q[12]``
+     - 0.4
+     - 32,675
+     - 4,628.8
+     - ``u_nav_pub.head_stage_q[195]`` to ``u_nav_pub.rate_ask_q[23]``
    * - ``sng_regs``
-     - 30.6
-     - 43,358
-     - 5,578.7
-     - ``rst_n`` to ``u_regs.u_ecc.ecc_count[356]``
+     - 27.9
+     - 43,335
+     - 5,577.2
+     - ``rst_n`` to ``s_axil_rvalid``
 
 The register block's worst path had been the mask of ``s_axil_wready`` by ``rst_n``. It met by 120.1 ps before the
 split, by 0.7 ps after it and by 36.8 ps with the table words of FX legs (43,371 cells), and the equivalence proof of
-the split shows that only the reset tree that synthesis builds had changed. Every ready of the host port is now the
-output of its own register through one inverter, so no path runs from ``rst_n`` or a valid input to a ready. The
-latest path is now the reset tree into the ECC counters, at 30.6 ps. The scrubber's is now from its dot product's term
-register into a multiplier. The resolver's row is that
-of the current RTL, whose conversion resolves the high half of each product for both low carries in its second stage
-(``make synth-unit UNIT=sng_resolver`` and the synthesis step of ``make pnr-unit UNIT=sng_resolver``, 2 minutes). It
-misses by 12.0 ps on a carry chain from ``pair_sum`` to ``low_q`` in the ask conversion of lane 2, where the RTL before
-that change met by 1.6 ps from ``value_sum`` to ``pair_sum``. The NAV publisher's row is that of its RTL with the
-shared adders and compressor tree, the same figures as before them.
+the split shows that only the reset tree that synthesis builds had changed. Every ready and response valid of the host
+port, and ``irq``, is now the output of its own register gated by ``rst_n`` at the port, so that it is low in the
+first cycle of a reset, and no path runs from a valid input to a ready. The latest path is that gate, from ``rst_n``
+through the reset's inverter tree to ``s_axil_rvalid``, at 27.9 ps. The scrubber's is now from its dot product's term
+register into a multiplier. The resolver's conversion resolves the high
+half of each product for both low carries in its second stage. Its row misses by 37.0 ps on a carry chain from
+``pair_sum`` to ``low_q`` in the ask conversion of lane 3. The conversion is unchanged since a run that missed by
+12.0 ps in lane 2, and the RTL before that change of the conversion met by 1.6 ps from ``value_sum`` to
+``pair_sum``. The NAV publisher's row meets by 0.4 ps on the same path as before the gate of ``m_nav_tvalid``, where it
+met by 3.3 ps.
 The fan-out engine's row is that of its split RTL. The same synthesis of the RTL before the split (in ``make eq-rtl``)
 met by 8.5 ps with 43,021 cells, on the path from ``u_fanout.row_data_q[5]`` into the same multiplier, with the same
 9,065 registers.
@@ -589,10 +612,10 @@ Layout of each unit, by ``make pnr`` with the settings above:
      - 0
      - proved
    * - ``sng_ab_tracker``
-     - 94.9
-     - 14.3
-     - 145,273 and 0
-     - 0 of 140,507
+     - 106.7
+     - 20.6
+     - 141,953 and 0
+     - 0 of 137,173
      - 0
      - proved
    * - ``sng_frame_ctl``
@@ -603,17 +626,17 @@ Layout of each unit, by ``make pnr`` with the settings above:
      - 0
      - proved
    * - ``sng_symbol_lookup``
-     - 799.9
-     - 20.9
-     - 46,108 and 96
-     - 0 of 40,466
+     - 1,011.1
+     - 21.7
+     - 47,047 and 96
+     - 0 of 39,797
      - 0
      - proved
    * - ``sng_leg_state``
-     - 166.7
-     - 20.1
-     - 96,753 and 130
-     - 0 of 80,420
+     - 145.5
+     - 22.0
+     - 97,287 and 130
+     - 0 of 81,260
      - 0
      - proved
    * - ``sng_fanout``
@@ -638,10 +661,10 @@ Layout of each unit, by ``make pnr`` with the settings above:
      - 0
      - proved
    * - ``sng_resolver``
-     - 196.6
-     - 15.6
-     - 575,794 and 488
-     - 0 of 511,271
+     - 227.4
+     - 18.8
+     - 592,856 and 488
+     - 0 of 526,395
      - 0
      - proved
    * - ``sng_scrubber``
@@ -652,17 +675,17 @@ Layout of each unit, by ``make pnr`` with the settings above:
      - 0
      - proved
    * - ``sng_nav_pub``
-     - 237.2
-     - 20.8
-     - 41,437 and 0
-     - 0 of 50,738
+     - 272.4
+     - 18.3
+     - 41,134 and 0
+     - 0 of 50,433
      - 0
      - proved
    * - ``sng_regs``
-     - 876.4
-     - 23.0
-     - 54,834 and 0
-     - 0 of 58,240
+     - 828.0
+     - 21.3
+     - 54,581 and 0
+     - 0 of 57,987
      - 0
      - proved
 
@@ -671,12 +694,12 @@ hold path at the fast corner. The cell counts include the tap cells, the port bu
 out the fill cells. Every unit passes. The resolver met setup by 626.0 ps and hold by 18.0 ps before currency groups,
 with 206,992 cells and 40 macros. The scrubber has 12 pins over the slew limit and the fan-out engine 308, and no other
 unit of the current layouts has any pin over the slew or capacitance limit. The scrubber meets hold by 3.6 ps, the
-A/B tracker by 14.3 ps and the resolver by 15.6 ps, the thinnest margins. The accumulator bank's worst path between
+NAV publisher by 18.3 ps and the resolver by 18.8 ps, the thinnest margins. The accumulator bank's worst path between
 registers is its update stage, from ``u_bank.row_newer_hit`` to ``p2[512]``, which meets by 1,009.8 ps at the slow
 corner in ``make pnr-unit UNIT=sng_accum_bank``. Before the pass compares moved it met by 953.7 ps, from the group
 memory's read register to ``p2[511]``.
 
-Slack at each corner of the units laid out on the RTL with FX legs, by ``make pnr-corners UNIT=UNIT``, and the wall
+Slack at each corner of the units laid out on the RTL with FX legs or later, by ``make pnr-corners UNIT=UNIT``, and the wall
 time of ``make pnr`` for the unit (synthesis, layout and equivalence check) on the shared machine:
 
 .. list-table::
@@ -689,11 +712,23 @@ time of ``make pnr`` for the unit (synthesis, layout and equivalence check) on t
      - Hold at BC (ps)
      - ``make pnr`` (minutes)
    * - ``sng_leg_state``
-     - 166.7
-     - 26.7
-     - 596.8
-     - 20.1
-     - 16
+     - 145.5
+     - 46.7
+     - 579.2
+     - 22.0
+     - 5.0
+   * - ``sng_ab_tracker``
+     - 106.7
+     - 41.4
+     - 709.9
+     - 20.6
+     - 11.2
+   * - ``sng_symbol_lookup``
+     - 1,011.1
+     - 40.9
+     - 1,541.5
+     - 21.7
+     - 7.4
    * - ``sng_fanout``
      - 202.2
      - 25.3
@@ -719,35 +754,30 @@ time of ``make pnr`` for the unit (synthesis, layout and equivalence check) on t
      - 3.6
      - 22.9
    * - ``sng_nav_pub``
-     - 237.2
-     - 44.7
-     - 1,474.2
-     - 20.8
-     - 2.9
+     - 272.4
+     - 49.8
+     - 921.8
+     - 18.3
+     - 6.5
    * - ``sng_regs``
-     - 876.4
-     - 32.0
-     - 1,472.9
-     - 23.0
-     - 4.3 without synthesis
+     - 828.0
+     - 30.5
+     - 928.0
+     - 21.3
+     - 7.3
    * - ``sng_resolver``
-     - 196.6
-     - 18.0
-     - 683.5
-     - 15.6
-     - 15.8
+     - 227.4
+     - 29.1
+     - 691.2
+     - 18.8
+     - 16.5
 
-The layout flow alone took 18.7 minutes of the scrubber's run and the equivalence check 3.6 minutes. For the register
-block, the layout flow of ``make pnr-unit`` took 3.3 minutes and ``make eq-unit`` 0.9 minutes.
+The rows of the tracker, the symbol lookup, the leg state, the resolver, the NAV publisher and the register block
+are those of the last change, each from the start of its synthesis to the end of its equivalence check, the resolver
+on four cores. The layout flow alone took 18.7 minutes of the scrubber's run and the equivalence check 3.6 minutes.
 The fan-out engine's row is that of its split RTL, laid out while the machine ran other layouts and simulations (load
-average 15 to 35). Its global routing alone took 33 minutes, and the equivalence check 0.4 minutes. The resolver's
-time is that of ``make pnr-unit`` on four cores (12.1 minutes, 1 of them in synthesis) and of ``make eq-unit``
-(3.7 minutes), run one after the other. The NAV
-publisher's row comes from its RTL with the shared adders and compressor tree, by ``make pnr-unit``, ``make
-pnr-corners`` and ``make eq-unit`` with ``UNIT=sng_nav_pub`` (2.1 minutes for synthesis and layout, 0.8 minutes for the
-equivalence check). Its synthesis, its layout and both corners gave exactly the figures of its RTL before the shared
-modules. The bank's time is that of ``make pnr-unit`` and
-``make eq-unit`` on the shared machine.
+average 15 to 35). Its global routing alone took 33 minutes, and the equivalence check 0.4 minutes. The bank's time
+is that of ``make pnr-unit`` and ``make eq-unit`` on the shared machine.
 
 Paths from an input port to an output port, by the same run, worst setup path of each unit at each corner:
 
@@ -763,9 +793,9 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - 941.6
      - ``rst_n`` to ``s_axis_tready``
    * - ``sng_ab_tracker``
-     - 249.5
-     - 628.2
-     - ``rst_n`` to ``lane_in_ready[3]``
+     - 381.3
+     - 709.9
+     - ``rst_n`` to ``lane_in_ready[2]``
    * - ``sng_frame_ctl``
      - 319.4
      - 686.6
@@ -775,9 +805,9 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - none
      - no path from an input to an output
    * - ``sng_leg_state``
-     - 186.1
-     - 596.8
-     - ``rec_in_data[10]`` to ``rec_in_ready``
+     - 145.5
+     - 579.2
+     - ``rec_in_data[0]`` to ``drain.inhibit_epoch[0]``
    * - ``sng_fanout``
      - 822.4
      - 924.4
@@ -791,31 +821,30 @@ Paths from an input port to an output port, by the same run, worst setup path of
      - 893.4
      - ``eval_out_ready`` to ``fix_req_ready``
    * - ``sng_resolver``
-     - 363.2
-     - 683.5
-     - ``host.req[202]`` to ``eval_in_ready[7]``
+     - 342.7
+     - 691.2
+     - ``host.req[202]`` to ``eval_in_ready[0]``
    * - ``sng_scrubber``
      - 333.3
      - 598.5
      - ``rst_n`` to ``leg_req_valid[0]``
    * - ``sng_nav_pub``
-     - none
-     - none
-     - no path from an input to an output
+     - 814.7
+     - 921.8
+     - ``rst_n`` to ``m_nav_tvalid``
    * - ``sng_regs``
-     - none
-     - none
-     - no path from an input to an output
+     - 828.0
+     - 928.0
+     - ``rst_n`` to ``s_axil_awready``
 
-Eight units keep such a path, and all of them meet timing with it. In the parser, the tracker and the scrubber it is
-the mask of a ready or valid output by ``rst_n``, which closes a port in the cycle that the reset is asserted. The
-register block had the same path to ``s_axil_wready`` (884.4 ps at WC and 953.6 ps at BC) until its readies came from
-registers. The frame controller keeps a slot whose take report is pending out of its offers within the cycle. The leg
-state's record ready follows the checks of the record at its input, its scrub ready those of the record too, and its
-host ready those of the host command. The fan-out engine's sweep token passes from its input to its output, the
-accumulator bank's pass command ready follows its evaluation ready, and the resolver's evaluation ready followed the host
-request. The resolver's worst such path at the fast corner runs from ``verdict_msg_valid`` to
-``verdict_msg_ready``.
+Ten units keep such a path, and all of them meet timing with it. In the parser, the tracker, the scrubber, the
+register block, the NAV publisher and the resolver's trigger stream it is the gate of a ready, valid or ``irq`` output
+by ``rst_n``, which closes the port in the first cycle of a reset. The frame controller keeps a slot whose take report
+is pending out of its offers within the cycle. The leg state's record ready follows the checks of the record at its
+input, its scrub ready those of the record too, its host ready those of the host command, and its drain inhibit the
+record at its input. The fan-out engine's sweep token passes from its input to its output, the accumulator bank's
+pass command ready follows its evaluation ready, and the resolver's evaluation ready follows the host request. The
+resolver's worst such path at the fast corner runs from ``host.req[202]`` to ``eval_in_ready[6]``.
 
 The fan-out engine is laid out at the core utilization of every other unit (25%). Its list tiles (48 with currency
 groups, 40 before) take over 90% of its cell area and set the size of its core, and the nets to the tiles cross the
@@ -847,15 +876,16 @@ slice has drained it. Records also wait while a host command is offered, so the 
 leg lookups and the host ready does not follow the record's checks. No slot state input reaches an output of the unit
 any more.
 
-In its layout by ``make pnr PNR_UNITS=sng_leg_state`` the unit now meets setup by 166.7 ps and hold by 20.1 ps, and its
-worst port path, from ``rec_in_data[10]`` to ``rec_in_ready``, by 186.1 ps. In ``make synth-unit UNIT=sng_leg_state``
-its ready outputs meet by 27.7 ps (``rec_in_data[5]`` to ``scrub.req_ready``), 32.0 ps (``rec_in_data[5]`` to
-``rec_in_ready``) and 35.1 ps (``host.req[201]`` to ``host.req_ready``). The scrub ready follows the record's checks,
+In its layout by ``make pnr PNR_UNITS=sng_leg_state`` the unit now meets setup by 145.5 ps and hold by 22.0 ps, and its
+worst port path, from ``rec_in_data[0]`` to ``drain.inhibit_epoch[0]``, by 145.5 ps. In ``make synth-unit
+UNIT=sng_leg_state`` its worst path is from ``rec_in_data[9]`` to ``drain.inhibit_valid`` at 9.1 ps, a path that the
+last change (the speculation buffer's went-stale bit and the ``STALE`` count from the write stage) did not touch. It
+met by 26.9 ps before that change, with its ready outputs at 27.7 ps and more. The scrub ready follows the record's checks,
 because a scrub read takes only a slot that no record takes. ``top::LatencyTest`` and ``top_fx_perf::FxLatencyTest``
 still measure 27 cycles from tick to trigger, and ``top_load::LineRateTest`` kills no frame for overflow (``make test
 BENCHES="top top_fx_perf top_load"``).
 
-The resolver meets setup by 196.6 ps at the slow corner and hold by 15.6 ps
+The resolver meets setup by 227.4 ps at the slow corner and hold by 18.8 ps
 at the fast corner, with 488 macros, where it met setup by 626.0 ps with 40 macros before currency groups. Its worst
 setup path is the carry chain of the conversion that misses in synthesis (``pair_sum[2]`` to ``low_q[54]`` in the ask
 conversion of lane 0), and its worst hold path runs from the conversion's ``low_q`` register into the data pins of a
@@ -870,8 +900,8 @@ The A/B tracker had missed setup by 1.5 ps in release 1.0 on a path from a lane 
 frame controller link. The sequencer now reports its slot take to the frame controller from a register, a cycle
 after the take, and the frame controller keeps the taken slot out of its offers while the report is pending. The lane
 ready is a register too: a lane's head is decided in one cycle and popped in the next, so the tick-to-trigger latency
-is unchanged. The tracker meets setup by 94.9 ps in this run, and its only path from an input to an output is the
-reset mask of its ready signals.
+is unchanged. The tracker meets setup by 106.7 ps with bit 32 of each channel's next numbers, and its only path from an input to an
+output is the reset mask of its ready signals.
 
 The scrubber had missed setup by 11,169.8 ps with its list tiles driven across the die in one cycle. With the
 registered tree of ``sng_ram_1rw_tree`` its list tiles meet timing. With 160 tiles in each list they meet hold by
