@@ -244,8 +244,9 @@ without the VPI, which slows a netlist of this size about a hundredfold, so the 
 checks run in ``dv/gate/pipe_bench.py`` and reach the bench ``sng_gate_pipe_tb`` over two pipes
 (``dv/gate/README.rst``). ``make gate-top-rtl`` runs the same test through the same bench on the RTL in seconds.
 
-Both gate-level targets pass on the netlist of ``make synth`` of the RTL with FX legs (commit 4da7650, 1,435,859
-cells).
+Both gate-level targets pass on the netlist of ``make synth`` of the current RTL (commit f733cca, 1,435,959 cells),
+as they did on that of the RTL with FX legs (commit 4da7650, 1,435,859 cells). On the current netlist ``make
+gate-reset`` took 4 minutes and ``make gate-top`` 3 minutes, beside the CI run.
 
 .. list-table::
    :header-rows: 1
@@ -256,18 +257,18 @@ cells).
    * - ``make gate-reset``
      - pass
      - Every control output known at the end of reset, and the lanes open 6,146 cycles after it, two cycles after the
-       6,144-row sweep of the membership lists. 100 s, including the compile of the netlist
+       6,144-row sweep of the membership lists
    * - ``make gate-top``
      - pass
-     - ``LatencyTest``: 27 cycles from tick to trigger on each of its four ticks (target 28), in 12,374 cycles and
-       168 s
+     - ``LatencyTest``: 27 cycles from tick to trigger on each of its four ticks (target 28), in 11,545 cycles
    * - ``make gate-top GATE_TEST=RegisterResetTest``
      - pass
      - Every register at its reset value, unmapped accesses refused, byte strobes and counter clears, in 6,422 cycles
-       and 93 s
+       and 93 s, on the netlist of commit 4da7650 (not run on the current one)
    * - ``make gate-top GATE_TEST=EightInputsOneBasketTest``
      - pass
-     - Eight legs, one on each crossbar input, updating one basket back to back, in 11,920 cycles and 173 s
+     - Eight legs, one on each crossbar input, updating one basket back to back, in 11,920 cycles and 173 s, on the
+       netlist of commit 4da7650 (not run on the current one)
 
 Every trigger, NAV beat, counter and basket was checked against the model. ``LatencyTest`` measures the same 27 cycles
 on the RTL, both through the same bench (``make gate-top-rtl``, 12,374 cycles) and in ``make test`` (11,856
