@@ -119,7 +119,7 @@ Missed targets and checks not run
 - Under Verilator, ``top_fx_traffic::FxRandomProbeGapsTest`` once ran past the bench's 1,500 s limit on a loaded
   machine before the through-zero and carry-walk tests were moved to a bench of their own (``top_fx_zero``).
 - No FX test has run on the synthesized netlist, because ``make gate-top`` takes only tests of the quick set and the
-  FX tests are in benches of their own. On the netlist of the RTL with FX legs, ``make gate-reset`` passes (lanes open
+  FX tests are in benches of their own. On the netlist of the current RTL, ``make gate-reset`` passes (lanes open
   6,146 cycles after reset) and ``make gate-top`` passes (``LatencyTest`` measures 27 cycles from tick to trigger, as
   on the RTL). ``make gate-reset GATE_UNIT=sng_fanout`` was last run on the fan-out engine before currency groups.
 - A basis write that waits for its leg in the speculation buffer holds every later record of its slice, not only
