@@ -163,8 +163,9 @@ Missed targets and checks not run
   run a test that sends without waiting, pauses a lane or a sink, or reaches into the hierarchy. ``LatencyTest``,
   ``RegisterResetTest`` and ``EightInputsOneBasketTest`` pass on the netlist of the RTL with FX legs. The other
   quick-set tests that the bench can run have passed through it on the RTL only.
-- A whole pass of ``.ci/run`` takes 70 minutes 23 seconds on the 8-core machine with no other work, far past the aim
-  of half an hour (22 minutes 4 seconds before currency groups). It is 530 minutes of CPU time, so the stages run
+- A whole pass of ``.ci/run`` took 70 minutes 23 seconds on the 8-core machine with no other work, and 62 minutes
+  34 seconds (455 minutes of CPU time) on the final RTL beside other runs, far past the aim of half an hour
+  (22 minutes 4 seconds before currency groups). The idle pass was 530 minutes of CPU time, so the stages run
   side by side leave no idle core, and the order of the benches and the splits of the long ones cannot bring it
   within the aim. The FX benches and the longer list sweep (6,144 cycles, which every top-level test waits for) added
   the work, and three quarters of it is the coverage stage, whose top-level benches spend most of their time in the
