@@ -141,6 +141,19 @@ class TopTest(uvm_test):
                 await task
         return tasks
 
+    def flush_lanes(self):
+        """Drops what every lane still had to send, as a reset of the lanes does."""
+        for agent in self.env.lanes:
+            agent.driver.flush()
+
+    async def resume_lanes(self, tasks=()):
+        """Waits for the send tasks, which end unsent once the lanes are flushed, and lets the lanes send again."""
+        for task in list(tasks) + self.pending:
+            await task
+        self.pending.clear()
+        for agent in self.env.lanes:
+            agent.driver.resume()
+
     def item(self, lane, wire, idle_after=0):
         return LaneItem(lane, wire, idle_after)
 

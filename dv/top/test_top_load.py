@@ -102,13 +102,8 @@ class ResetMidTrafficTest(TopTest, Steps):
         dut = self.dut
         self.say("reset in mid-traffic")
         dut.rst_n.value = 0
-        for agent in self.env.lanes:
-            agent.driver.flush()
-        for task in tasks:
-            await task
-        self.pending.clear()
-        for agent in self.env.lanes:
-            agent.driver.resume()
+        self.flush_lanes()
+        await self.resume_lanes(tasks)
         await ClockCycles(dut.clk, 2)
         await ReadOnly()
         for name in ("s0_axis_tready", "s1_axis_tready", "s2_axis_tready", "s3_axis_tready", "s_axil_awready",

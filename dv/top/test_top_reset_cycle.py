@@ -363,13 +363,8 @@ class TrafficResetCycleTest(ResetCycleTest):
         first = await self.fall()
         if not self.offered or all(task.done() for task in tasks):
             self.errors.append("no frame on the lanes when rst_n fell, so the reset was not taken in mid-traffic")
-        for agent in self.env.lanes:
-            agent.driver.flush()
-        for task in tasks:
-            await task
-        self.pending.clear()
-        for agent in self.env.lanes:
-            agent.driver.resume()
+        self.flush_lanes()
+        await self.resume_lanes(tasks)
         edges = max(self.edges, cycle_now() - first + 1)
         await self.release(first, edges)
         self.check_reset(first, edges, LANE_READIES + waiting)

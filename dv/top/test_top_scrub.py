@@ -260,13 +260,8 @@ class AbortAndResetTest(ScrubTest):
         dut = self.dut
         self.say("reset during the pass")
         dut.rst_n.value = 0
-        for agent in self.env.lanes:
-            agent.driver.flush()
-        for task in self.pending:
-            await task
-        self.pending.clear()
-        for agent in self.env.lanes:
-            agent.driver.resume()
+        self.flush_lanes()
+        await self.resume_lanes()
         await ClockCycles(dut.clk, 8)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1

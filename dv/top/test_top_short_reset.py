@@ -36,17 +36,12 @@ class ShortResetTest(TopTest, Steps):
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
-        for agent in self.env.lanes:
-            agent.driver.flush()
+        self.flush_lanes()
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.released = cycle_now()
-        for task in list(tasks) + self.pending:
-            await task
-        self.pending.clear()
-        for agent in self.env.lanes:
-            agent.driver.resume()
+        await self.resume_lanes(tasks)
         self.env.host.data_cache = [None] * 6
         self.say("rst_n low for one rising edge")
 
