@@ -346,3 +346,9 @@ Open design points
 - The host port checker of the unit benches (``dv/lib/host_port.py``) samples the port after each rising edge, so a
   reset that starts in the middle of a cycle is checked from the next cycle. The top-level reset check samples every
   cycle with ``rst_n`` low, the first included.
+- ``sng_leg_state_chk``'s ``a_stale_counted`` forms the store that must count ``STALE`` from the same terms as the
+  leg state does, so it checks the count's timing and the terms' sources but not the rule itself. The rule is checked
+  against the reference model by the slice and top-level tests.
+- The bound checkers hold off their look-back properties for the first cycle after a reset in two ways: the register
+  block's checker through ``disable iff`` on a sampled flag, the others through a flop at the front of the
+  antecedent. Both hold after a reset of one edge.
